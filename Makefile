@@ -1,0 +1,54 @@
+# Coswig-HIST build and test entry points.
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+include tools/tools.mk
+export SIM SIM_FLAGS SIM_SEED SIM_TOP
+
+LOG_DIR := $(BUILD)/logs
+KNOWN_ISSUES := dv/known_issues.txt
+BUILDS := large small
+
+# Each test fragment appends its names to TESTS and defines test-NAME.
+TESTS :=
+include $(sort $(wildcard dv/units/*/unit.mk))
+include $(wildcard dv/tb/tests.mk)
+
+.PHONY: all lint test elab coverage formal mutants synth pnr model clean $(addprefix test-,$(TESTS))
+
+all: lint test elab
+
+# LINT
+LINT_WAIVERS := rtl/lint_waivers.vlt
+lint:
+	@mkdir -p $(BUILD)/lint
+	@for build in $(BUILDS); do \
+	  echo "lint verilator $$build"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$$build.f \
+	    --top-module csw_hist_$$build || exit 1; \
+	  echo "lint slang $$build"; \
+	  slang -q -f rtl/$$build.f --top csw_hist_$$build \
+	    -Wextra -Wno-unused-but-set-net || exit 1; \
+	done
+	@echo "lint passed"
+
+# SIMULATION
+test:
+	@rm -rf $(LOG_DIR)
+	@mkdir -p $(LOG_DIR)
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS))
+	@dv/scripts/summary.sh $(LOG_DIR) $(KNOWN_ISSUES) $(TESTS)
+
+# DESIGN READ
+elab:
+	@for build in $(BUILDS); do \
+	  echo "elab $$build"; \
+	  $(ELAB) $(ELAB_FLAGS) $(ELAB_TOP) csw_hist_$$build \
+	    --blackbox fakeregfile_128x64 -f rtl/$$build.f || exit 1; \
+	done
+	@echo "elab passed"
+
+clean:
+	rm -rf $(BUILD)

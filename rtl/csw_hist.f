@@ -1,0 +1,12 @@
++incdir+rtl/include
+rtl/common/csw_fifo.v
+rtl/common/csw_skid.v
+rtl/common/csw_ram_1r1w.v
+rtl/csw_regs.v
+rtl/csw_fetch.v
+rtl/csw_index.v
+rtl/csw_private.v
+rtl/csw_conflict.v
+rtl/csw_bins.v
+rtl/csw_out.v
+rtl/csw_hist.v

@@ -1,0 +1,2 @@
+-f rtl/csw_hist.f
+rtl/csw_hist_large.v
