@@ -1,16 +1,17 @@
 # Commands of the simulator, synthesis, router and equivalence checker.
 # Everything else in the build names these through the variables below.
 
+# SIMULATION
 SIM := poppy sim
 SIM_FLAGS := --timescale 1ns/1ps
 SIM_SEED := --seed
 SIM_TOP := --top
 
-# Design read: no latch, no loop, no undriven or multiply driven net.
-ELAB := gatesyn lint
-ELAB_FLAGS := --rules chip --no-latches
-ELAB_TOP := --top
+# DESIGN READ
+# $(call elab_design,TOP,FILE_LIST,MACRO_MODELS): no latch, loop, undriven or multiply driven net.
+elab_design = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) -f $(2)
 
+# SYNTHESIS, LAYOUT AND EQUIVALENCE
 SYNTH := gatesyn
 PNR_EXE := /usr/local/bin/laypnr
 EQUIV := eqcheck
