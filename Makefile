@@ -9,6 +9,7 @@ export SIM SIM_FLAGS SIM_SEED SIM_TOP
 
 LOG_DIR := $(BUILD)/logs
 KNOWN_ISSUES := dv/known_issues.txt
+MACRO_MODELS := dv/macros/fakeregfile_128x64.v
 BUILDS := large small
 
 # Each test fragment appends its names to TESTS and defines test-NAME.
@@ -26,10 +27,10 @@ lint:
 	@mkdir -p $(BUILD)/lint
 	@for build in $(BUILDS); do \
 	  echo "lint verilator $$build"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$$build.f \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$$build.f $(MACRO_MODELS) \
 	    --top-module csw_hist_$$build || exit 1; \
 	  echo "lint slang $$build"; \
-	  slang -q -f rtl/$$build.f --top csw_hist_$$build \
+	  slang -q -f rtl/$$build.f $(MACRO_MODELS) --top csw_hist_$$build \
 	    -Wextra -Wno-unused-but-set-net || exit 1; \
 	done
 	@echo "lint passed"
@@ -45,8 +46,7 @@ test:
 elab:
 	@for build in $(BUILDS); do \
 	  echo "elab $$build"; \
-	  $(ELAB) $(ELAB_FLAGS) $(ELAB_TOP) csw_hist_$$build \
-	    --blackbox fakeregfile_128x64 -f rtl/$$build.f || exit 1; \
+	  $(call elab_design,csw_hist_$$build,rtl/$$build.f,$(MACRO_MODELS)) || exit 1; \
 	done
 	@echo "elab passed"
 
