@@ -15,3 +15,11 @@ elab_design = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) -f $
 SYNTH := gatesyn
 PNR_EXE := /usr/local/bin/laypnr
 EQUIV := eqcheck
+
+# Tools the per-landing checks need
+TOOL_COMMANDS := poppy gatesyn
+.PHONY: tool-check
+tool-check:
+	@for tool in $(TOOL_COMMANDS); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
