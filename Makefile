@@ -17,9 +17,12 @@ TESTS :=
 include $(sort $(wildcard dv/units/*/unit.mk))
 include $(wildcard dv/tb/tests.mk)
 
-.PHONY: all lint test elab coverage formal mutants synth pnr model clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test elab coverage formal mutants synth pnr model clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
+
+# Per-landing checks, as run by continuous integration
+ci: lint test elab
 
 # LINT
 LINT_WAIVERS := rtl/lint_waivers.vlt
