@@ -53,5 +53,10 @@ elab:
 	done
 	@echo "elab passed"
 
+# MUTANTS
+# Deliberate test bugs from mutants/table.tsv, each applied to a copy of the repository.
+mutants:
+	@BUILD=$(BUILD) mutants/run.sh
+
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# Apply each mutant of the table to a copy of the repository and run its test there.
+# A mutant is killed when its test reports failure (a check or the cycle watchdog).
+# A build error or a crash without a result line is no kill and fails this run.
+# usage: mutants/run.sh [ID...]   (default: every row whose unit is listed in mutants/enabled.txt)
+set -uo pipefail
+cd "$(dirname "$0")/.."
+root=$(pwd)
+table=mutants/table.tsv
+work=${BUILD:-build}/mutants
+mkdir -p "$work"
+results="$work/results.tsv"
+: >"$results"
+
+enabled() {
+  local file=$1
+  local unit
+  unit=$(basename "$file" .v | sed -E 's/^csw_([a-z]+).*/\1/')
+  grep -qx "$unit" mutants/enabled.txt
+}
+
+ids=("$@")
+killed=0
+survived=0
+broken=0
+while IFS=$'\t' read -r id file number kind old new test; do
+  case "$id" in \#* | "") continue ;; esac
+  if [ ${#ids[@]} -gt 0 ]; then
+    [[ " ${ids[*]} " == *" $id "* ]] || continue
+  else
+    enabled "$file" || continue
+  fi
+  copy="$work/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  git ls-files -z | xargs -0 cp --parents -t "$copy"
+  line=$(sed -n "${number}p" "$copy/$file")
+  stripped=$(echo "$line" | sed 's/^ *//')
+  if [ "$stripped" != "$old" ]; then
+    # The line moved: take the only line of the file with the same text.
+    matches=$(grep -n -F -x -e "$old" <(sed 's/^ *//' "$copy/$file") | cut -d: -f1)
+    if [ "$(echo "$matches" | grep -c .)" -eq 1 ]; then
+      number=$matches
+      line=$(sed -n "${number}p" "$copy/$file")
+      stripped=$old
+    fi
+  fi
+  if [ "$stripped" != "$old" ]; then
+    echo "GONE $id $file:$number"
+    printf '%s\tgone\n' "$id" >>"$results"
+    broken=$((broken + 1))
+    continue
+  fi
+  indent=${line%%[! ]*}
+  python3 - "$copy/$file" "$number" "$indent$new" <<'PY'
+import sys
+path, number, text = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+lines[number - 1] = text
+open(path, "w").write("\n".join(lines))
+PY
+  (cd "$copy" && timeout 900 make --no-print-directory "test-$test" LOG_DIR="$root/$work/$id.logs" >"$root/$work/$id.out" 2>&1)
+  log="$work/$id.logs/$test.log"
+  if grep -q '^CSW_TEST_RESULT FAIL' "$log" 2>/dev/null; then
+    echo "KILLED $id by $test"
+    printf '%s\tkilled\n' "$id" >>"$results"
+    killed=$((killed + 1))
+  elif grep -q '^CSW_TEST_RESULT PASS' "$log" 2>/dev/null; then
+    if grep -q -E "^$id\b" mutants/waivers.txt 2>/dev/null; then
+      echo "WAIVED $id ($(grep -E "^$id\b" mutants/waivers.txt | cut -f2-))"
+      printf '%s\twaived\n' "$id" >>"$results"
+    else
+      echo "SURVIVED $id $file:$number ($test)"
+      printf '%s\tsurvived\n' "$id" >>"$results"
+      survived=$((survived + 1))
+    fi
+  else
+    echo "ERROR $id: no result line (build error, crash or time-out), see $work/$id.out"
+    printf '%s\terror\n' "$id" >>"$results"
+    broken=$((broken + 1))
+  fi
+  rm -rf "$copy"
+done <"$table"
+echo "mutants: $killed killed, $survived survived, $broken not run"
+[ $survived -eq 0 ] && [ $broken -eq 0 ]
