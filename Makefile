@@ -53,6 +53,16 @@ elab:
 	done
 	@echo "elab passed"
 
+# SYNTHESIS (outside continuous integration)
+SYNTH_BUILDS ?= large small
+synth:
+	@for build in $(SYNTH_BUILDS); do \
+	  mkdir -p $(BUILD)/synth/$$build; \
+	  echo "synth $$build"; \
+	  $(call synth_design,csw_hist_$$build,rtl/$$build.f,syn/csw_hist.sdc,$(BUILD)/synth/$$build) || exit 1; \
+	  syn/summary.sh $(BUILD)/synth/$$build || exit 1; \
+	done
+
 # MUTANTS
 # Deliberate test bugs from mutants/table.tsv, each applied to a copy of the repository.
 mutants:

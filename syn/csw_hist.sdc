@@ -1,0 +1,20 @@
+# 384 MHz, times in picoseconds (ASAP7 libraries)
+set clock_period 2604
+set input_max [expr {0.30 * $clock_period}]
+set input_min 20
+set output_max [expr {0.30 * $clock_period}]
+set output_min 20
+
+create_clock -name clk -period $clock_period [get_ports clk]
+set_clock_uncertainty 40 [get_clocks clk]
+
+# The reset net is unbuffered before placement, so synthesis times data pins
+# only. The layout flow sets CSW_TIME_RESET once the reset tree is built.
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+if {![info exists ::env(CSW_TIME_RESET)] || $::env(CSW_TIME_RESET) == 0} {
+  set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_n]]
+}
+set_input_delay -max $input_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
