@@ -49,6 +49,7 @@ synthesize -effort high -goal speed
 
 write_verilog $out_dir/$top.v
 report_wns -max > $out_dir/wns.rpt
+report_worst_slack -max > $out_dir/worst_slack.rpt
 report_tns -max > $out_dir/tns.rpt
 report_checks -path_count 20 -group_path_count 20 > $out_dir/timing.rpt
 report_memories > $out_dir/memories.rpt
