@@ -1,0 +1,238 @@
+// One bank of the shared bins: two bin sets with a forwarding read-modify-write pipeline.
+`include "csw_defs.vh"
+
+module csw_bins_bank #(
+    parameter BANK_BINS = 256,
+    parameter WEIGHT_WIDTH = 32
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // INIT CLEAR
+    input wire                         init_clear,
+    input wire [$clog2(BANK_BINS)-1:0] init_addr,
+
+    // ACCUMULATE
+    input wire                         in_valid,
+    input wire                         in_marker,
+    input wire                         in_read_error,
+    input wire                         in_set,
+    input wire [$clog2(BANK_BINS)-1:0] in_addr,
+    input wire [     WEIGHT_WIDTH-1:0] in_weight,
+
+    // READOUT WITH CLEAR
+    input  wire                         readout_valid,
+    input  wire                         readout_set,
+    input  wire [$clog2(BANK_BINS)-1:0] readout_addr,
+    output wire [   `CSW_BIN_WIDTH-1:0] readout_data,
+
+    // RETIREMENT AND FLAGS
+    output wire retire_valid,
+    output wire retire_set,
+    output wire retire_read_error,
+    output wire clamp_valid,
+    output wire clamp_set
+);
+
+  localparam ADDR_WIDTH = $clog2(BANK_BINS);
+  localparam BIN_WIDTH = `CSW_BIN_WIDTH;
+  localparam SUM_WIDTH = BIN_WIDTH + 1;
+  localparam [BIN_WIDTH-1:0] BIN_MAX = {1'b0, {(BIN_WIDTH - 1) {1'b1}}};
+  localparam [BIN_WIDTH-1:0] BIN_MIN = {1'b1, {(BIN_WIDTH - 1) {1'b0}}};
+
+  // STAGE 1, RAM READ
+  reg                     read_valid_reg;
+  reg                     read_marker_reg;
+  reg                     read_error_reg;
+  reg                     read_set_reg;
+  reg  [  ADDR_WIDTH-1:0] read_addr_reg;
+  reg  [WEIGHT_WIDTH-1:0] read_weight_reg;
+
+  // STAGE 2, RAM ACCESS
+  reg                     access_valid_reg;
+  reg                     access_marker_reg;
+  reg                     access_error_reg;
+  reg                     access_set_reg;
+  reg  [  ADDR_WIDTH-1:0] access_addr_reg;
+  reg  [WEIGHT_WIDTH-1:0] access_weight_reg;
+
+  // STAGE 3, ADD
+  reg                     add_valid_reg;
+  reg                     add_marker_reg;
+  reg                     add_error_reg;
+  reg                     add_set_reg;
+  reg  [  ADDR_WIDTH-1:0] add_addr_reg;
+  reg  [WEIGHT_WIDTH-1:0] add_weight_reg;
+  reg                     add_near_hit_reg;  // the update one ahead writes this bin
+  reg                     add_far_hit_reg;  // an update two or three ahead wrote it
+  reg  [   BIN_WIDTH-1:0] add_far_value_reg;
+
+  // STAGE 4, RAM WRITE
+  reg                     write_valid_reg;
+  reg                     write_marker_reg;
+  reg                     write_error_reg;
+  reg                     write_set_reg;
+  reg  [  ADDR_WIDTH-1:0] write_addr_reg;
+  reg  [   BIN_WIDTH-1:0] write_value_reg;
+  reg                     write_clamp_reg;
+
+  // LAST WRITE
+  reg                     last_valid_reg;
+  reg                     last_set_reg;
+  reg  [  ADDR_WIDTH-1:0] last_addr_reg;
+  reg  [   BIN_WIDTH-1:0] last_value_reg;
+
+  // READOUT
+  reg                     readout_set_reg;
+  reg                     readout_set_late_reg;
+
+  wire [   BIN_WIDTH-1:0] ram_rd_data                                               [0:1];
+
+  wire                    read_update = read_valid_reg && !read_marker_reg;
+  wire                    access_update = access_valid_reg && !access_marker_reg;
+  wire                    add_update = add_valid_reg && !add_marker_reg;
+  wire                    write_update = write_valid_reg && !write_marker_reg;
+
+  // PIPELINE CONTROL
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_reg   <= 1'b0;
+      access_valid_reg <= 1'b0;
+      add_valid_reg    <= 1'b0;
+      write_valid_reg  <= 1'b0;
+      last_valid_reg   <= 1'b0;
+    end else begin
+      read_valid_reg   <= in_valid;
+      access_valid_reg <= read_valid_reg;
+      add_valid_reg    <= access_valid_reg;
+      write_valid_reg  <= add_valid_reg;
+      last_valid_reg   <= write_update;
+    end
+  end
+
+  // PIPELINE DATA
+  always @(posedge clk) begin
+    read_marker_reg   <= in_marker;
+    read_error_reg    <= in_read_error;
+    read_set_reg      <= in_set;
+    read_addr_reg     <= in_addr;
+    read_weight_reg   <= in_weight;
+
+    access_marker_reg <= read_marker_reg;
+    access_error_reg  <= read_error_reg;
+    access_set_reg    <= read_set_reg;
+    access_addr_reg   <= read_addr_reg;
+    access_weight_reg <= read_weight_reg;
+
+    add_marker_reg    <= access_marker_reg;
+    add_error_reg     <= access_error_reg;
+    add_set_reg       <= access_set_reg;
+    add_addr_reg      <= access_addr_reg;
+    add_weight_reg    <= access_weight_reg;
+
+    write_marker_reg  <= add_marker_reg;
+    write_error_reg   <= add_error_reg;
+    write_set_reg     <= add_set_reg;
+    write_addr_reg    <= add_addr_reg;
+
+    last_set_reg      <= write_set_reg;
+    last_addr_reg     <= write_addr_reg;
+    last_value_reg    <= write_value_reg;
+  end
+
+  // FORWARDING SELECT
+  // The RAM read of an update misses the writes of the three updates ahead
+  // of it. The nearest one is still in the add stage, so only a hit flag is
+  // kept for it. The other two have their values, and the younger of them
+  // is picked here, a cycle ahead of the add.
+  wire near_hit = add_update && access_update && (add_set_reg == access_set_reg) &&
+      (add_addr_reg == access_addr_reg);
+  wire middle_hit = write_update && access_update && (write_set_reg == access_set_reg) &&
+      (write_addr_reg == access_addr_reg);
+  wire far_hit = last_valid_reg && access_update && (last_set_reg == access_set_reg) &&
+      (last_addr_reg == access_addr_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      add_near_hit_reg <= 1'b0;
+      add_far_hit_reg  <= 1'b0;
+    end else begin
+      add_near_hit_reg <= near_hit;
+      add_far_hit_reg  <= middle_hit || far_hit;
+    end
+  end
+
+  always @(posedge clk) begin
+    add_far_value_reg <= middle_hit ? write_value_reg : last_value_reg;
+  end
+
+  // ADD AND CLAMP
+  wire [BIN_WIDTH-1:0] add_operand = add_near_hit_reg ? write_value_reg :
+      add_far_hit_reg ? add_far_value_reg : ram_rd_data[add_set_reg];
+  wire [SUM_WIDTH-1:0] add_sum = {add_operand[BIN_WIDTH-1], add_operand} +
+      {{(SUM_WIDTH - WEIGHT_WIDTH) {add_weight_reg[WEIGHT_WIDTH-1]}}, add_weight_reg};
+  wire add_clamp = (add_sum[SUM_WIDTH-1] != add_sum[SUM_WIDTH-2]);
+  wire [BIN_WIDTH-1:0] add_result = !add_clamp ? add_sum[BIN_WIDTH-1:0] :
+      add_sum[SUM_WIDTH-1] ? BIN_MIN : BIN_MAX;
+
+  always @(posedge clk) begin
+    write_value_reg <= add_result;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_clamp_reg <= 1'b0;
+    end else begin
+      write_clamp_reg <= add_update && add_clamp;
+    end
+  end
+
+  // READOUT SET
+  always @(posedge clk) begin
+    readout_set_reg      <= readout_set;
+    readout_set_late_reg <= readout_set_reg;
+  end
+
+  assign readout_data = ram_rd_data[readout_set_late_reg];
+
+  // BIN SETS
+  // Accumulation and readout never address the same set, so each port
+  // takes whichever of them names its set.
+  genvar set;
+  generate
+    for (set = 0; set < 2; set = set + 1) begin : g_set
+      wire set_readout = readout_valid && (readout_set == set);
+      wire set_accumulate_read = read_update && (read_set_reg == set);
+      wire set_accumulate_write = write_update && (write_set_reg == set);
+      wire ram_rd_en = set_readout || set_accumulate_read;
+      wire [ADDR_WIDTH-1:0] ram_rd_addr = set_readout ? readout_addr : read_addr_reg;
+      wire ram_wr_en = init_clear || set_readout || set_accumulate_write;
+      wire [ADDR_WIDTH-1:0] ram_wr_addr = init_clear ? init_addr :
+          set_readout ? readout_addr : write_addr_reg;
+      wire [ BIN_WIDTH-1:0] ram_wr_data = set_accumulate_write && !init_clear && !set_readout ?
+          write_value_reg : {BIN_WIDTH{1'b0}};
+
+      csw_ram_1r1w #(
+          .WIDTH(BIN_WIDTH),
+          .DEPTH(BANK_BINS)
+      ) u_ram (
+          .clk(clk),
+          .rd_en(ram_rd_en),
+          .rd_addr(ram_rd_addr),
+          .rd_data(ram_rd_data[set]),
+          .wr_en(ram_wr_en),
+          .wr_addr(ram_wr_addr),
+          .wr_data(ram_wr_data),
+          .wr_mask({BIN_WIDTH{1'b1}})
+      );
+    end
+  endgenerate
+
+  // RETIREMENT AND FLAGS
+  assign retire_valid      = write_valid_reg && write_marker_reg;
+  assign retire_set        = write_set_reg;
+  assign retire_read_error = write_error_reg;
+  assign clamp_valid       = write_clamp_reg;
+  assign clamp_set         = write_set_reg;
+
+endmodule
