@@ -7,6 +7,7 @@ rtl/csw_fetch.v
 rtl/csw_index.v
 rtl/csw_private.v
 rtl/csw_conflict.v
+rtl/csw_conflict_queue.v
 rtl/csw_bins_bank.v
 rtl/csw_bins.v
 rtl/csw_out.v
