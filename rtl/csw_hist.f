@@ -3,6 +3,8 @@ rtl/common/csw_fifo.v
 rtl/common/csw_skid.v
 rtl/common/csw_ram_1r1w.v
 rtl/csw_regs.v
+rtl/csw_regs_check.v
+rtl/csw_regs_done.v
 rtl/csw_fetch.v
 rtl/csw_index.v
 rtl/csw_private.v
