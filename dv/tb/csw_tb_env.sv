@@ -1,0 +1,675 @@
+package csw_tb_env_pkg;
+  import csw_model_pkg::*;
+  import csw_tb_pkg::*;
+
+  class csw_env;
+    bit small_build;
+    csw_model model;
+    csw_memory memory;
+    csw_scoreboard scoreboard;
+    csw_register_driver registers;
+    csw_axi_memory axi;
+    virtual csw_axil_if axil_vif;
+    string cases_dir = "dv/tests/cases";
+
+    longint unsigned next_source = 64'h00_1000_0000;
+    longint unsigned next_destination = 64'h80_0000_0000;
+    int next_tag = 1;
+    int outstanding_limit = 16;
+    int stall_limit = 400000;
+    int measure_failures = 0;
+
+    function new(bit small_build, virtual csw_axil_if axil_vif, virtual csw_axi_if axi_vif);
+      this.small_build = small_build;
+      this.axil_vif = axil_vif;
+      model = new(small_build);
+      memory = new();
+      scoreboard = new(model, memory);
+      registers = new(axil_vif);
+      axi = new(axi_vif, memory, scoreboard, model.bus_bytes);
+    endfunction
+
+    // ADDRESS ALLOCATION
+    function longint unsigned allocate_source(longint unsigned bytes, int alignment, int offset);
+      longint unsigned base = next_source;
+      base = base - base % 256 + 256 + offset;
+      next_source = base + bytes + 256 + $urandom_range(0, 3) * 256;
+      return base;
+    endfunction
+
+    function longint unsigned allocate_destination(int words);
+      longint unsigned base = next_destination;
+      next_destination = base + 8 * words + 256 + $urandom_range(0, 7) * model.bus_bytes;
+      next_destination -= next_destination % model.bus_bytes;
+      return base;
+    endfunction
+
+    // Fill every beat of every row with random bytes
+    function void fill_random(csw_job job);
+      for (int row = 0; row < job.height; row++) begin
+        longint unsigned first = model.row_address(job, row);
+        longint unsigned last = first + job.width * job.pixel_bytes() - 1;
+        first -= first % model.bus_bytes;
+        last = last - last % model.bus_bytes + model.bus_bytes;
+        for (longint unsigned address = first; address < last; address += 4) begin
+          bit [31:0] value = $urandom();
+          for (int i = 0; i < 4; i++) memory.write_byte(address + i, value[8*i+:8]);
+        end
+      end
+    endfunction
+
+    function void fill_flat(csw_job job, int value);
+      fill_random(job);
+      for (int row = 0; row < job.height; row++) begin
+        for (int column = 0; column < job.width; column++) begin
+          longint unsigned address = model.row_address(job, row) + column * job.pixel_bytes();
+          memory.write_byte(address, value[7:0]);
+          if (job.pixel_bytes() == 2) memory.write_byte(address + 1, value[15:8]);
+        end
+      end
+    endfunction
+
+    // Source and destination for a job whose shape is set
+    function void place(csw_job job, int offset);
+      longint unsigned bytes;
+      if (job.stride == 0) job.set_stride_from_pad();
+      bytes = longint'(job.stride) * job.height + job.width * job.pixel_bytes() + 64;
+      job.source = allocate_source(bytes, job.pixel_bytes(), offset);
+      job.destination = allocate_destination(model.word_count(job) + 4);
+      if (job.tag == 0) begin
+        job.tag = next_tag[7:0];
+        next_tag++;
+      end
+    endfunction
+
+    function csw_job random_histogram();
+      csw_job job = new();
+      if (!job.randomize()) csw_log::error("descriptor randomize failed");
+      job.limit_bins(model.shared_bins);
+      job.tag = 0;
+      job.set_stride_from_pad();
+      place(job, $urandom_range(0, 63) & ~(job.pixel_bytes() - 1));
+      fill_random(job);
+      return job;
+    endfunction
+
+    function csw_job histogram(int format, int width, int height, int bin_count, int tiles_x,
+                               int tiles_y, int tile_width, int tile_height, int shift,
+                               int offset);
+      csw_job job = new();
+      job.mode = 0;
+      job.format = format;
+      job.width = width;
+      job.height = height;
+      job.value_bins = bin_count;
+      job.tiles_x = tiles_x;
+      job.tiles_y = tiles_y;
+      job.tile_width = tile_width;
+      job.tile_height = tile_height;
+      job.shift = shift;
+      job.offset = offset;
+      job.stride_pad = 0;
+      job.stride = 0;
+      return job;
+    endfunction
+
+    // DESCRIPTOR PUSH
+    task write_descriptor(csw_job job);
+      int addresses[$] = '{'h100, 'h104, 'h108, 'h10C, 'h110, 'h114, 'h118, 'h11C, 'h120, 'h124,
+                           'h128};
+      foreach (addresses[i]) registers.write_okay(addresses[i], job.register_value(addresses[i]));
+      if (job.mode == 1) begin
+        for (int pair = 0; pair <= job.pairs_m1; pair++) begin
+          registers.write_okay('h140 + 4 * pair, job.register_value('h140 + 4 * pair));
+        end
+      end
+    endtask
+
+    task push(csw_job job);
+      write_descriptor(job);
+      scoreboard.add_job(job);
+      registers.write_okay(REG_DESC_PUSH, 1);
+    endtask
+
+    task read_status(output bit [31:0] status);
+      registers.read_okay(REG_STATUS, status);
+    endtask
+
+    task pop_record();
+      bit [31:0] record;
+      registers.read_okay(REG_DONE_HEAD, record);
+      if (!record[RECORD_VALID]) csw_log::error($sformatf("DONE_HEAD %h without VALID", record));
+      scoreboard.check_record(record);
+      registers.write_okay(REG_DONE_POP, 1);
+    endtask
+
+    // Push jobs while the queue has room, pop records as they retire
+    task run_jobs(csw_job jobs[$]);
+      int pushed = 0;
+      int popped = 0;
+      longint quiet_since = axi.cycle;
+      while (popped < jobs.size()) begin
+        bit [31:0] status;
+        read_status(status);
+        if (status[20:16] > 0) begin
+          for (int i = 0; i < status[20:16]; i++) begin
+            pop_record();
+            popped++;
+          end
+          quiet_since = axi.cycle;
+          continue;
+        end
+        if (pushed < jobs.size() && pushed - popped < outstanding_limit && !status[2]) begin
+          push(jobs[pushed]);
+          pushed++;
+          quiet_since = axi.cycle;
+          continue;
+        end
+        if (axi.cycle - quiet_since > stall_limit) begin
+          csw_log::error($sformatf("no record for %0d cycles, %0d of %0d jobs done, status %h",
+                                   stall_limit, popped, jobs.size(), status));
+          return;
+        end
+        repeat ($urandom_range(5, 40)) @(posedge axil_vif.clk);
+      end
+    endtask
+
+    task check_idle();
+      bit [31:0] status;
+      bit [31:0] error_bits;
+      bit [31:0] record;
+      read_status(status);
+      if (!status[0] || status[1] || status[12:8] != 0 || status[20:16] != 0) begin
+        csw_log::error($sformatf("STATUS %h at the end, expected INIT_DONE alone", status));
+      end
+      registers.read_okay(REG_DONE_HEAD, record);
+      if (record != 0) csw_log::error($sformatf("DONE_HEAD %h with no record waiting", record));
+      registers.read_okay(REG_ERROR, error_bits);
+      if (error_bits[4:0] != scoreboard.expected_error_bits()) begin
+        csw_log::error($sformatf("ERROR %h, expected %h", error_bits,
+                                 scoreboard.expected_error_bits()));
+      end
+      registers.write_okay(REG_ERROR, 32'h1F);
+      registers.read_okay(REG_ERROR, error_bits);
+      if (error_bits != 0) csw_log::error($sformatf("ERROR %h after clearing", error_bits));
+    endtask
+
+    // TESTS
+    task test_registers();
+      bit [31:0] value;
+      bit [1:0] response;
+      registers.read_okay(REG_ID, value);
+      if (value != 32'h4353_5748) csw_log::error($sformatf("ID %h", value));
+      registers.read_okay(REG_VERSION, value);
+      if (value != 32'h0001_0000) csw_log::error($sformatf("VERSION %h", value));
+      registers.read_okay(REG_CAPS0, value);
+      if (value != {8'd0, 8'(model.words_per_beat), 8'(model.banks), 8'(model.lanes)}) begin
+        csw_log::error($sformatf("CAPS0 %h", value));
+      end
+      registers.read_okay(REG_CAPS1, value);
+      if (value != {16'(model.priv_bins), 16'(model.shared_bins)}) begin
+        csw_log::error($sformatf("CAPS1 %h", value));
+      end
+
+      registers.read('h030, value, response);
+      if (response != RESP_SLVERR || value != 0) begin
+        csw_log::error($sformatf("unmapped read answered %0d data %h", response, value));
+      end
+      registers.write('h034, 32'hFFFF_FFFF, 4'hF, response);
+      if (response != RESP_SLVERR) csw_log::error($sformatf("unmapped write answered %0d", response));
+
+      registers.write(REG_ID, 32'h0, 4'hF, response);
+      registers.read_okay(REG_ID, value);
+      if (response != RESP_OKAY || value != 32'h4353_5748) csw_log::error("ID changed by a write");
+
+      registers.read_okay(REG_DESC_PUSH, value);
+      if (value != 0) csw_log::error($sformatf("DESC_PUSH reads %h", value));
+
+      // Byte strobes and reserved bits
+      registers.write_okay('h10C, 32'hFFFF_FFFF);
+      registers.read_okay('h10C, value);
+      if (value != 32'h00FF_FFFF) csw_log::error($sformatf("DESC_STRIDE reads %h", value));
+      registers.write('h10C, 32'h1234_5678, 4'b0010, response);
+      registers.read_okay('h10C, value);
+      if (value != 32'h00FF_56FF) csw_log::error($sformatf("DESC_STRIDE after strobe %h", value));
+      registers.write_okay('h10C, 0);
+      registers.write_okay(REG_SWEEP_PERIOD, 32'hFFFF_FFFF);
+      registers.read_okay(REG_SWEEP_PERIOD, value);
+      if (value != 32'h00FF_FFFF) csw_log::error($sformatf("SWEEP_PERIOD reads %h", value));
+      registers.write_okay(REG_SWEEP_PERIOD, 0);
+
+      // Pop of an empty completion queue
+      registers.write_okay(REG_DONE_POP, 1);
+      check_idle();
+    endtask
+
+    task test_hist_random(int count);
+      csw_job jobs[$];
+      for (int i = 0; i < count; i++) jobs.push_back(random_histogram());
+      run_jobs(jobs);
+    endtask
+
+    task test_hist_offsets();
+      csw_job jobs[$];
+      for (int format = 0; format < 4; format++) begin
+        int pixel_bytes = (format == 0) ? 1 : 2;
+        for (int offset = 0; offset < model.bus_bytes; offset += pixel_bytes) begin
+          csw_job job = histogram(format, $urandom_range(1, 80), $urandom_range(1, 3),
+                                  $urandom_range(16, model.priv_bins + 40), 1, 1, 1, 1,
+                                  $urandom_range(0, 8), $urandom_range(0, 20));
+          job.stride = pixel_bytes * (job.width + $urandom_range(0, 9));
+          place(job, offset);
+          fill_random(job);
+          jobs.push_back(job);
+        end
+      end
+      run_jobs(jobs);
+    endtask
+
+    task test_hist_tiles();
+      csw_job jobs[$];
+      int widths[6] = '{1, 2, 3, 15, 16, 17};
+      foreach (widths[i]) begin
+        for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
+          int tiles_x = $urandom_range(1, 6);
+          int tiles_y = $urandom_range(1, 4);
+          int tile_height = $urandom_range(1, 3);
+          int bin_count = $urandom_range(1, model.shared_bins / (tiles_x * tiles_y));
+          int width = widths[i] * tiles_x + $urandom_range(0, 2 * widths[i] + 1);
+          int height = tile_height * tiles_y + $urandom_range(0, 3);
+          csw_job job;
+          if (repeat_index == 2) width = widths[i] * (tiles_x - 1) + 1;
+          if (bin_count > 64) bin_count = $urandom_range(1, 64);
+          job = histogram($urandom_range(0, 3), width, height, bin_count, tiles_x, tiles_y,
+                          widths[i], tile_height, $urandom_range(0, 6), $urandom_range(0, 10));
+          place(job, 0);
+          fill_random(job);
+          jobs.push_back(job);
+        end
+      end
+      run_jobs(jobs);
+    endtask
+
+    task test_hist_full_bins();
+      csw_job jobs[$];
+      csw_job job;
+      int grid_bins = model.shared_bins / 16;
+      job = histogram(2, 96, 16, model.shared_bins, 1, 1, 1, 1, 0, 0);
+      place(job, 0);
+      fill_random(job);
+      jobs.push_back(job);
+      job = histogram(0, 64, 8, model.shared_bins, 1, 1, 1, 1, 0, 0);
+      place(job, 0);
+      fill_random(job);
+      jobs.push_back(job);
+      job = histogram(0, 70, 18, grid_bins, 4, 4, 16, 4, 0, 0);
+      place(job, 0);
+      fill_random(job);
+      jobs.push_back(job);
+      job = histogram(2, 64, 16, grid_bins, 4, 4, 16, 4, 4, 0);
+      place(job, 0);
+      fill_random(job);
+      jobs.push_back(job);
+      run_jobs(jobs);
+    endtask
+
+    task test_hist_flat();
+      csw_job jobs[$];
+      int flat_value = 1234;
+      csw_job job;
+      job = histogram(2, 128, 32, model.priv_bins, 1, 1, 1, 1, 4, 0);
+      place(job, 0);
+      fill_flat(job, flat_value);
+      jobs.push_back(job);
+      job = histogram(2, 128, 32, model.shared_bins, 1, 1, 1, 1, 0, 0);
+      place(job, 0);
+      fill_flat(job, flat_value);
+      jobs.push_back(job);
+      job = histogram(0, 100, 20, 16, 2, 2, 50, 10, 4, 0);
+      place(job, 0);
+      fill_flat(job, 77);
+      jobs.push_back(job);
+      run_jobs(jobs);
+    endtask
+
+    task test_hist_private();
+      csw_job jobs[$];
+      for (int i = 0; i < 8; i++) begin
+        csw_job job = histogram(i % 4, $urandom_range(16, 160), $urandom_range(1, 24),
+                                model.priv_bins, 1, 1, 1, 1, (i % 4) * 2, 0);
+        if (i == 7) job.value_bins = 1;
+        place(job, $urandom_range(0, 7) * 2);
+        fill_random(job);
+        jobs.push_back(job);
+      end
+      run_jobs(jobs);
+    endtask
+
+    // SPECTRAL CASES
+    task load_case(string path, ref csw_job jobs[$]);
+      int file;
+      int n;
+      int format;
+      int pair_count;
+      int pixels[];
+      int k1[$];
+      int k2[$];
+      real re[$];
+      real im[$];
+      string header;
+      file = $fopen(path, "r");
+      if (file == 0) begin
+        csw_log::error($sformatf("case file %s missing", path));
+        return;
+      end
+      void'($fgets(header, file));
+      if ($fscanf(file, "%d %d %d", n, format, pair_count) != 3) begin
+        csw_log::error($sformatf("case file %s has no size line", path));
+        $fclose(file);
+        return;
+      end
+      pixels = new[n * n];
+      foreach (pixels[i]) begin
+        if ($fscanf(file, "%d", pixels[i]) != 1) begin
+          csw_log::error($sformatf("case file %s ends inside its block", path));
+          $fclose(file);
+          return;
+        end
+      end
+      for (int i = 0; i < pair_count; i++) begin
+        int a;
+        int b;
+        real x;
+        real y;
+        if ($fscanf(file, "%d %d %f %f", a, b, x, y) != 4) begin
+          csw_log::error($sformatf("case file %s ends inside its pairs", path));
+          $fclose(file);
+          return;
+        end
+        k1.push_back(a);
+        k2.push_back(b);
+        re.push_back(x);
+        im.push_back(y);
+      end
+      $fclose(file);
+
+      for (int first = 0; first < pair_count; first += MAX_PAIRS) begin
+        csw_job job = new();
+        int used = pair_count - first;
+        if (used > MAX_PAIRS) used = MAX_PAIRS;
+        job.mode = 1;
+        job.format = format;
+        job.width = n;
+        job.height = n;
+        job.pairs_m1 = used - 1;
+        job.stride = (n + $urandom_range(0, 3)) * job.pixel_bytes();
+        job.index = scoreboard.jobs.size() + jobs.size();
+        for (int j = 0; j < used; j++) begin
+          job.k1[j] = k1[first+j];
+          job.k2[j] = k2[first+j];
+          scoreboard.reference_real[job.index][j] = re[first+j];
+          scoreboard.reference_imaginary[job.index][j] = im[first+j];
+        end
+        place(job, $urandom_range(0, 15) * job.pixel_bytes());
+        write_block(job, pixels);
+        jobs.push_back(job);
+      end
+    endtask
+
+    // Upper container bits are random because the block ignores them
+    function void write_block(csw_job job, int pixels[]);
+      fill_random(job);
+      for (int row = 0; row < job.height; row++) begin
+        for (int column = 0; column < job.width; column++) begin
+          longint unsigned address = model.row_address(job, row) + column * job.pixel_bytes();
+          bit [15:0] value = pixels[row*job.width+column];
+          if (job.pixel_bytes() == 1) begin
+            memory.write_byte(address, value[7:0]);
+          end else begin
+            bit [15:0] noise = $urandom();
+            noise = noise & ~16'((1 << job.pixel_bits()) - 1);
+            value = value | noise;
+            memory.write_byte(address, value[7:0]);
+            memory.write_byte(address + 1, value[15:8]);
+          end
+        end
+      end
+    endfunction
+
+    task test_spectral(string kind, int n_min, int n_max);
+      csw_job jobs[$];
+      for (int n = n_min; n <= n_max; n += 2) begin
+        string path = $sformatf("%s/spectral_%s_n%02d.txt", cases_dir, kind, n);
+        if (kind == "maximum" && !(n == 4 || n == 6 || n == 62 || n == 64)) continue;
+        load_case(path, jobs);
+      end
+      if (jobs.size() == 0) csw_log::error("no spectral jobs loaded");
+      run_jobs(jobs);
+      $display("CSW_INFO spectral %s: %0d jobs, worst bound margin %f", kind, jobs.size(),
+               scoreboard.worst_margin);
+    endtask
+
+    function csw_job random_spectral();
+      csw_job job = new();
+      int n = 2 * $urandom_range(2, 32);
+      job.mode = 1;
+      job.format = $urandom_range(0, 3);
+      job.width = n;
+      job.height = n;
+      job.pairs_m1 = $urandom_range(0, 7);
+      for (int j = 0; j <= job.pairs_m1; j++) begin
+        job.k1[j] = $urandom_range(0, n - 1);
+        job.k2[j] = $urandom_range(0, n - 1);
+      end
+      job.stride = n * job.pixel_bytes();
+      place(job, $urandom_range(0, 7) * job.pixel_bytes());
+      fill_random(job);
+      return job;
+    endfunction
+
+    task test_mixed();
+      csw_job jobs[$];
+      int bad = $urandom_range(3, 16);
+      for (int i = 0; i < 20; i++) begin
+        csw_job job;
+        if (i % 3 == 1) job = random_spectral();
+        else job = random_histogram();
+        if (i == bad) begin
+          job.width = 0;
+          job.destination = 0;
+        end
+        jobs.push_back(job);
+      end
+      run_jobs(jobs);
+    endtask
+
+    task test_bad_descriptors();
+      csw_job jobs[$];
+      csw_job job;
+      for (int kind = 0; kind < 10; kind++) begin
+        job = histogram(1, 16, 4, 32, 1, 1, 1, 1, 0, 0);
+        place(job, 0);
+        case (kind)
+          0: job.height = 0;
+          1: job.source += 1;
+          2: job.stride += 1;
+          3: job.destination += 8;
+          4: job.value_bins = 0;
+          5: job.tile_height = 0;
+          6: begin
+            job.tiles_x = 2;
+            job.tiles_y = 2;
+            job.value_bins = model.shared_bins / 4 + 1;
+          end
+          default: ;
+        endcase
+        if (kind >= 7) begin
+          job = random_spectral();
+          if (kind == 7) job.height = job.width - 2;
+          if (kind == 8) job.k1[job.pairs_m1] = job.width;
+          if (kind == 9) begin
+            job.width = 66;
+            job.height = 66;
+          end
+        end
+        jobs.push_back(job);
+        jobs.push_back(random_histogram());
+      end
+      run_jobs(jobs);
+    endtask
+
+    task test_read_error();
+      csw_job jobs[$];
+      for (int i = 0; i < 6; i++) begin
+        csw_job job = random_histogram();
+        csw_job after = random_histogram();
+        int beats = model.read_beat_count(job);
+        if (model.descriptor_ok(job) && beats > 0) job.read_error_beat = $urandom_range(0, beats - 1);
+        jobs.push_back(job);
+        jobs.push_back(after);
+      end
+      run_jobs(jobs);
+    endtask
+
+    task test_write_error();
+      csw_job jobs[$];
+      for (int i = 0; i < 8; i++) begin
+        csw_job job = random_histogram();
+        job.write_error = (i % 3 == 0);
+        jobs.push_back(job);
+      end
+      run_jobs(jobs);
+    endtask
+
+    task test_queue_overflow();
+      csw_job jobs[$];
+      bit [31:0] status;
+      bit [31:0] error_bits;
+      // Big first jobs keep the queue from draining while it is filled
+      for (int i = 0; i < 20; i++) begin
+        csw_job job = histogram(0, 256, (i < 2) ? 64 : 2, 16, 1, 1, 1, 1, 4, 0);
+        place(job, 0);
+        fill_random(job);
+        jobs.push_back(job);
+      end
+      for (int i = 0; i < 20; i++) push(jobs[i]);
+      read_status(status);
+      registers.read_okay(REG_ERROR, error_bits);
+      $display("CSW_INFO after 20 pushes STATUS %h ERROR %h", status, error_bits);
+      if (!error_bits[0]) begin
+        csw_log::error("no QUEUE_OVERFLOW after 20 pushes behind a long job");
+        return;
+      end
+
+      // Dropped pushes are those past a full queue; drain and match by tag
+      begin
+        int popped = 0;
+        longint quiet_since = axi.cycle;
+        int expected_jobs = 0;
+        csw_job kept[$];
+        bit [31:0] record;
+        while (axi.cycle - quiet_since < 200000) begin
+          read_status(status);
+          if (status[20:16] > 0) begin
+            registers.read_okay(REG_DONE_HEAD, record);
+            while (scoreboard.retired < scoreboard.jobs.size() &&
+                   scoreboard.jobs[scoreboard.retired].tag != record[15:8]) begin
+              scoreboard.retired++;
+            end
+            scoreboard.check_words(scoreboard.jobs[scoreboard.retired]);
+            scoreboard.retired++;
+            registers.write_okay(REG_DONE_POP, 1);
+            popped++;
+            quiet_since = axi.cycle;
+          end else if (!status[1] && status[12:8] == 0) begin
+            break;
+          end
+          repeat (20) @(posedge axil_vif.clk);
+        end
+        $display("CSW_INFO %0d of 20 pushes ran", popped);
+        if (popped < 16 || popped == 20) csw_log::error($sformatf("%0d of 20 pushes ran", popped));
+      end
+      registers.write_okay(REG_ERROR, 32'h1);
+    endtask
+
+    // MEASUREMENTS
+    task measure_job(csw_job job, string name, real target, bit latency_too, int latency_target);
+      csw_job jobs[$];
+      real throughput;
+      longint latency;
+      jobs.push_back(job);
+      axi.clear_measurement();
+      run_jobs(jobs);
+      throughput = real'(longint'(job.width) * job.height) /
+          real'(axi.last_beat_cycle - axi.first_beat_cycle + 1);
+      if (target > 0.0) begin
+        $display("CSW_MEASURE %s %.2f target %.1f", name, throughput, target);
+        if (throughput < target) begin
+          csw_log::error($sformatf("%s %.2f pixels/cycle below %.1f", name, throughput, target));
+          measure_failures++;
+        end
+      end
+      if (latency_too) begin
+        latency = axi.irq_rise_cycle - axi.last_beat_cycle;
+        $display("CSW_MEASURE %s-latency %0d target %0d", name, latency, latency_target);
+        if (axi.irq_rise_cycle < 0 || latency > latency_target) begin
+          csw_log::error($sformatf("%s completion latency %0d above %0d", name, latency,
+                                   latency_target));
+          measure_failures++;
+        end
+      end
+    endtask
+
+    task test_measure();
+      real pixel_target = small_build ? 3.8 : 15.5;
+      real wide_target = small_build ? 2.5 : 10.0;
+      int sweep = small_build ? 600 : 4096;
+      csw_job job;
+      axi.set_random(0);
+      registers.write_okay(REG_IRQ_ENABLE, 1);
+
+      job = frame(model.priv_bins, 0);
+      fill_random(job);
+      measure_job(job, "random-priv-bins", pixel_target, 1, 400);
+
+      job = frame(model.priv_bins, 6);
+      fill_flat(job, 2048);
+      measure_job(job, "flat-frame", pixel_target, 0, 0);
+
+      job = frame(model.shared_bins, 0);
+      fill_random(job);
+      measure_job(job, "random-shared-bins", wide_target, 0, 0);
+
+      registers.write_okay(REG_SWEEP_PERIOD, sweep);
+      job = frame(model.priv_bins, 0);
+      fill_random(job);
+      measure_job(job, "random-priv-bins-sweep", pixel_target, 0, 0);
+      registers.write_okay(REG_SWEEP_PERIOD, 0);
+
+      job = new();
+      job.mode = 1;
+      job.format = 0;
+      job.width = 64;
+      job.height = 64;
+      job.pairs_m1 = 7;
+      for (int j = 0; j < 8; j++) begin
+        job.k1[j] = j + 1;
+        job.k2[j] = 3 * j;
+      end
+      job.stride = 64;
+      place(job, 0);
+      fill_random(job);
+      measure_job(job, "spectral-n64-p8", 0.0, 1, 400);
+      registers.write_okay(REG_IRQ_ENABLE, 0);
+    endtask
+
+    // 256x256 12-bit frame with bus-aligned rows
+    function csw_job frame(int bin_count, int shift);
+      csw_job job = histogram(2, 256, 256, bin_count, 1, 1, 1, 1, shift, 0);
+      job.stride = 512;
+      place(job, 0);
+      return job;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,30 @@
+# Top-level tests: each name runs on both builds as top-BUILD-NAME.
+
+TOP_TB_FILES := dv/tb/csw_tb_if.sv dv/model/csw_model_pkg.sv dv/tb/csw_tb_pkg.sv \
+  dv/tb/csw_tb_env.sv dv/tb/csw_tb_top.sv
+TOP_CHECKERS := $(sort $(wildcard dv/checkers/*_checker.sv)) $(sort $(wildcard dv/checkers/*_bind.sv))
+TOP_MACROS := dv/macros/fakeregfile_128x64.v
+TOP_CASES := dv/tests/cases
+
+TOP_TESTS := registers hist-random hist-offsets hist-tiles hist-full-bins hist-flat \
+  hist-private spectral-random spectral-maximum mixed bad-descriptors read-error \
+  write-error queue-overflow reset measure
+
+top_seed = $(if $(filter small,$(1)),$(words x $(2) $(TOP_TESTS)),$(words $(2) $(TOP_TESTS)))
+top_define = $(if $(filter small,$(1)),+define+CSW_SMALL)
+
+define top_test_rule
+TESTS += top-$(1)-$(2)
+test-top-$(1)-$(2):
+	@dv/scripts/run_sim.sh top-$(1)-$(2) $$(LOG_DIR) $(3) tb +incdir+rtl/include \
+	  $(call top_define,$(1)) -f rtl/$(1).f $$(TOP_MACROS) $$(TOP_CHECKERS) $$(TOP_TB_FILES) \
+	  +TEST=$(2) +CASES=$$(TOP_CASES)
+endef
+
+$(foreach build,large small,$(foreach test,$(TOP_TESTS),\
+  $(eval $(call top_test_rule,$(build),$(test),$(call top_seed,$(build),$(test))))))
+
+# Regenerate the spectral cases; they are committed, so tests never run this.
+.PHONY: spectral-cases
+spectral-cases:
+	$(PYTHON) dv/scripts/gen_spectral.py $(TOP_CASES)
