@@ -13,5 +13,8 @@ rtl/csw_conflict.v
 rtl/csw_conflict_queue.v
 rtl/csw_bins_bank.v
 rtl/csw_bins.v
+rtl/csw_twiddle_rom.v
+rtl/csw_out_combine.v
+rtl/csw_out_write.v
 rtl/csw_out.v
 rtl/csw_hist.v
