@@ -6,6 +6,7 @@ rtl/csw_regs.v
 rtl/csw_regs_check.v
 rtl/csw_regs_done.v
 rtl/csw_fetch.v
+rtl/csw_fetch_align.v
 rtl/csw_index_setup.v
 rtl/csw_index.v
 rtl/csw_private.v
