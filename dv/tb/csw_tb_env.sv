@@ -449,6 +449,26 @@ package csw_tb_env_pkg;
                scoreboard.worst_margin);
     endtask
 
+    // Model outputs against the case spectra, with no job sent to the design
+    task test_model_spectral();
+      csw_job jobs[$];
+      for (int n = 4; n <= 64; n += 2) begin
+        load_case($sformatf("%s/spectral_random_n%02d.txt", cases_dir, n), jobs);
+      end
+      foreach (jobs[i]) begin
+        longint words[$];
+        model.predict(jobs[i], memory, words);
+        foreach (words[w]) begin
+          for (int b = 0; b < 8; b++) memory.write_byte(jobs[i].destination + 8 * w + b, words[w][8*b+:8]);
+        end
+        scoreboard.jobs.push_back(jobs[i]);
+        scoreboard.check_spectrum_bound(jobs[i]);
+      end
+      scoreboard.jobs.delete();
+      $display("CSW_INFO model: %0d spectral jobs, worst bound margin %f", jobs.size(),
+               scoreboard.worst_margin);
+    endtask
+
     function csw_job random_spectral();
       csw_job job = new();
       int n = 2 * $urandom_range(2, 32);

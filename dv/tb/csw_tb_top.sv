@@ -195,10 +195,11 @@ module tb;
       "write-error": env.test_write_error();
       "queue-overflow": env.test_queue_overflow();
       "measure": env.test_measure();
+      "model-spectral": env.test_model_spectral();
       "reset": test_reset();
       default: csw_log::error($sformatf("unknown test %s", test_name));
     endcase
-    if (test_name != "queue-overflow") env.check_idle();
+    if (test_name != "queue-overflow" && test_name != "model-spectral") env.check_idle();
 
     $display("CSW_INFO %0d jobs, %0d cycles, %0d errors", env.scoreboard.jobs.size(), cycles,
              csw_log::errors);
