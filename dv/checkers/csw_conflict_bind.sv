@@ -1,0 +1,30 @@
+bind csw_conflict csw_conflict_checker #(
+    .LANES(LANES),
+    .SHARED_BINS(SHARED_BINS),
+    .BANKS(BANKS)
+) u_conflict_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .acc_valid(acc_valid),
+    .acc_ready(acc_ready),
+    .acc_marker(acc_marker),
+    .acc_read_error(acc_read_error),
+    .acc_lane_valid(acc_lane_valid),
+    .acc_side(acc_side),
+    .acc_bin(acc_bin),
+    .acc_weight(acc_weight),
+    .bank_valid(bank_valid),
+    .bank_ready(bank_ready),
+    .bank_marker(bank_marker),
+    .bank_read_error(bank_read_error),
+    .bank_set(bank_set),
+    .bank_addr(bank_addr),
+    .bank_weight(bank_weight),
+    .side_valid(side_valid),
+    .side_set(side_set),
+    .side_weight(side_weight),
+    .queue_count(queue_count),
+    .queue_free(queue_free),
+    .c_marker_push(c_marker_push),
+    .set_reg(set_reg)
+);

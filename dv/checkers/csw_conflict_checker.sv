@@ -1,0 +1,157 @@
+// Assertions on the conflict unit's streams, bank queues and set bits.
+`include "csw_defs.vh"
+
+module csw_conflict_checker #(
+    parameter LANES = 16,
+    parameter SHARED_BINS = 4096,
+    parameter BANKS = 16,
+    parameter BIN_INDEX_WIDTH = $clog2(SHARED_BINS),
+    parameter BANK_ADDR_WIDTH = $clog2(SHARED_BINS / BANKS),
+    parameter UPDATE_WIDTH = `CSW_PRIV_WIDTH + $clog2(LANES),
+    parameter MERGE_WIDTH = UPDATE_WIDTH + $clog2(LANES),
+    parameter QUEUE_DEPTH = 8,
+    parameter FREE_WIDTH = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ACCUMULATE UPDATES
+    input wire                             acc_valid,
+    input wire                             acc_ready,
+    input wire                             acc_marker,
+    input wire                             acc_read_error,
+    input wire [                LANES-1:0] acc_lane_valid,
+    input wire [              2*LANES-1:0] acc_side,
+    input wire [LANES*BIN_INDEX_WIDTH-1:0] acc_bin,
+    input wire [   LANES*UPDATE_WIDTH-1:0] acc_weight,
+
+    // BANK QUEUES
+    input wire [                BANKS-1:0] bank_valid,
+    input wire [                BANKS-1:0] bank_ready,
+    input wire [                BANKS-1:0] bank_marker,
+    input wire [                BANKS-1:0] bank_read_error,
+    input wire [                BANKS-1:0] bank_set,
+    input wire [BANKS*BANK_ADDR_WIDTH-1:0] bank_addr,
+    input wire [    BANKS*MERGE_WIDTH-1:0] bank_weight,
+
+    // SIDE BINS
+    input wire [              1:0] side_valid,
+    input wire                     side_set,
+    input wire [2*MERGE_WIDTH-1:0] side_weight,
+
+    // INTERNAL
+    input wire [BANKS*FREE_WIDTH-1:0] queue_count,
+    input wire [BANKS*FREE_WIDTH-1:0] queue_free,
+    input wire                        c_marker_push,
+    input wire                        set_reg
+);
+
+  // INPUT HANDSHAKE
+  acc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_valid && !acc_ready |=> acc_valid && $stable(
+      {acc_marker, acc_read_error, acc_lane_valid, acc_side, acc_bin, acc_weight}
+  ));
+
+  acc_marker_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_valid && acc_marker |-> acc_lane_valid == {LANES{1'b0}});
+
+  acc_read_error_on_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_valid && acc_read_error |-> acc_marker);
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      acc_one_side :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          acc_valid && acc_lane_valid[lane] |-> acc_side[2*lane+:2] != 2'b11);
+    end
+  endgenerate
+
+  // RESET
+  // A reset edge leaves every stream idle in the next cycle.
+  reset_idle :
+  assert property (@(posedge clk)
+      !rst_n |=> !acc_ready && bank_valid == {BANKS{1'b0}} && side_valid == 2'b00);
+
+  // SIDE UPDATES
+  side_set_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      side_valid != 2'b00 |-> side_set == $past(
+      set_reg
+  ));
+
+  side_underflow_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      side_valid[`CSW_SIDE_UNDERFLOW] |-> side_weight[0+:MERGE_WIDTH] != {MERGE_WIDTH{1'b0}});
+
+  side_overflow_nonzero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      side_valid[`CSW_SIDE_OVERFLOW] |->
+      side_weight[MERGE_WIDTH+:MERGE_WIDTH] != {MERGE_WIDTH{1'b0}});
+
+  // SET BIT PER BANK
+  // The set of the entry at a bank's head flips after each marker the bank pops.
+  reg [BANKS-1:0] expected_set_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      expected_set_reg <= {BANKS{1'b0}};
+    end else begin
+      expected_set_reg <= expected_set_reg ^ (bank_valid & bank_ready & bank_marker);
+    end
+  end
+
+  // BANK QUEUES
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      wire [FREE_WIDTH-1:0] count = queue_count[bank*FREE_WIDTH+:FREE_WIDTH];
+      wire [FREE_WIDTH-1:0] free = queue_free[bank*FREE_WIDTH+:FREE_WIDTH];
+      wire [BANK_ADDR_WIDTH+MERGE_WIDTH+2:0] payload = {
+        bank_marker[bank],
+        bank_read_error[bank],
+        bank_set[bank],
+        bank_addr[bank*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
+        bank_weight[bank*MERGE_WIDTH+:MERGE_WIDTH]
+      };
+
+      bank_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_valid[bank] && !bank_ready[bank] |=> bank_valid[bank] && $stable(
+          payload
+      ));
+
+      bank_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n) count <= QUEUE_DEPTH);
+
+      bank_free_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) free <= QUEUE_DEPTH);
+
+      bank_valid_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_valid[bank] == (count != {FREE_WIDTH{1'b0}}));
+
+      // A marker needs room in every queue, so each queue takes it.
+      bank_marker_room :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          c_marker_push |-> free != {FREE_WIDTH{1'b0}});
+
+      bank_set_order :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_valid[bank] |-> bank_set[bank] == expected_set_reg[bank]);
+
+      bank_read_error_on_marker :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_valid[bank] && bank_read_error[bank] |-> bank_marker[bank]);
+
+      bank_weight_nonzero :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          bank_valid[bank] && !bank_marker[bank] |->
+          bank_weight[bank*MERGE_WIDTH+:MERGE_WIDTH] != {MERGE_WIDTH{1'b0}});
+    end
+  endgenerate
+
+endmodule
