@@ -1,0 +1,29 @@
+bind csw_bins csw_bins_checker #(
+    .LANES(LANES),
+    .AXI_DATA_WIDTH(AXI_DATA_WIDTH),
+    .SHARED_BINS(SHARED_BINS),
+    .BANKS(BANKS)
+) u_csw_bins_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .bank_valid(bank_valid),
+    .bank_ready(bank_ready),
+    .bank_marker(bank_marker),
+    .bank_read_error(bank_read_error),
+    .bank_set(bank_set),
+    .bank_addr(bank_addr),
+    .bank_weight(bank_weight),
+    .side_valid(side_valid),
+    .side_set(side_set),
+    .set_drained(set_drained),
+    .set_overflow(set_overflow),
+    .set_read_error(set_read_error),
+    .set_release(set_release),
+    .set_release_id(set_release_id),
+    .rd_valid(rd_valid),
+    .rd_set(rd_set),
+    .rd_side(rd_side),
+    .rd_bin(rd_bin),
+    .rd_data_valid(rd_data_valid)
+);
