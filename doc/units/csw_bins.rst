@@ -1,0 +1,144 @@
+csw_bins design notes
+=====================
+
+csw_bins holds the two shared bin sets. Every bank has one ``csw_ram_1r1w``
+of 48-bit bins per set (``SHARED_BINS / BANKS`` deep), so a bank owns two RAMs
+and each set has its own read and write port. We use this to run accumulation
+into one set and readout with clear of the other at full rate in the same
+cycle. The large build maps each RAM onto two ``fakeregfile_128x64`` macros
+(64 in all), the small build onto one (16 in all). The RTL is split into
+``csw_bins`` (init, side bins, readout, set flags) and ``csw_bins_bank`` (one
+bank's pipeline and its two RAMs).
+
+Ports
+-----
+
+=====================  ====  =================================  ==========================================
+Port                   Dir   Width                              Use
+=====================  ====  =================================  ==========================================
+``init_done``          out   1                                  both sets and the side bins are clear
+``bank_valid/ready``   in    ``BANKS``                          one entry per bank a cycle, ready is
+                                                                ``init_done``
+``bank_marker``        in    ``BANKS``                          end of the set's job in this bank
+``bank_read_error``    in    ``BANKS``                          on a marker
+``bank_set``           in    ``BANKS``                          bin set of the entry
+``bank_addr``          in    ``BANKS x BANK_ADDR_WIDTH``        address within the bank
+``bank_weight``        in    ``BANKS x MERGE_WIDTH``            signed weight
+``side_valid``         in    2                                  underflow (bit 0) and overflow updates
+``side_set``           in    1                                  set of the side updates
+``side_weight``        in    ``2 x MERGE_WIDTH``                signed weights, underflow low
+``set_drained``        out   2                                  every bank has retired the set's marker
+``set_overflow``       out   2                                  a bin or side bin of the set was clamped
+``set_read_error``     out   2                                  a marker of the set carried a read error
+``set_release``        in    1                                  clears the flags of ``set_release_id``
+``rd_valid``           in    1                                  readout request, no ready
+``rd_set``, ``rd_side``  in  1, 1                               set, and side bins instead of value bins
+``rd_bin``             in    ``BIN_INDEX_WIDTH``                first bin, a multiple of ``WORDS_PER_BEAT``
+``rd_data_valid``      out   1                                  three cycles after ``rd_valid``
+``rd_data``            out   ``WORDS_PER_BEAT x 48``            bins ``rd_bin`` up, word 0 low
+=====================  ====  =================================  ==========================================
+
+Accumulation pipeline
+---------------------
+
+Each bank takes one entry a cycle and never stalls once ``init_done`` is
+high. Cycle numbers count from the cycle in which the entry is accepted.
+
+=====  ==========  ===============================================================
+Cycle  Stage       Work
+=====  ==========  ===============================================================
+0      accept      entry registered
+1      read        RAM read of the entry's set and address
+2      access      RAM access, forwarding compare against the three updates ahead
+3      add         operand select, 48-bit add, clamp
+4      write       RAM write of the result; a marker retires here
+=====  ==========  ===============================================================
+
+The read in cycle 1 misses the writes of the three updates accepted just
+before it (a RAM read in the cycle of a write to the same address returns the
+old value). We therefore compare set and address in cycle 2 against the
+updates in the add stage, the write stage and the one written a cycle
+earlier. The younger of the last two is selected there and registered, so
+the add stage sees only a three-way select (update one ahead, registered
+forward value, RAM data) in front of the adder. Updates at every spacing are
+counted, back to back included.
+
+A sum outside the 48-bit signed range is clamped to -2^47 or 2^47 - 1 and the
+set's overflow flag is set. Clamping is applied at each update, so a later
+update of the opposite sign starts from the clamped value. Markers and zero
+weights pass through without touching the RAM.
+
+Note that the set compare of the update one ahead can never decide a hit,
+because a marker always separates two jobs in one bank. We keep it so that
+the bank does not rely on that rule.
+
+Side bins
+---------
+
+The underflow and overflow bins of both sets are flops. A side update is
+registered on arrival and added with the same clamp in the next cycle, so
+it is held in the bin from cycle 2, well before its job's marker can retire. Side updates before ``init_done`` are not allowed
+because they have no ready.
+
+Drain and set flags
+-------------------
+
+* A marker retiring in the write stage sets the bank's done bit for its set.
+  Every earlier entry of that bank has been written by then.
+* ``set_drained`` rises in cycle 6 of the last marker to be accepted and
+  stays high until the set is released.
+* ``set_overflow`` and ``set_read_error`` are sticky per set.
+* ``set_release`` clears the done bits and all three flags of its set in one
+  cycle.
+
+Readout with clear
+------------------
+
+A request is registered in cycle 1, which drives the RAM read of every bank
+in the addressed group and writes 0 to the same address in the same cycle.
+The RAM data arrives in cycle 3 and is selected onto ``rd_data`` with
+``rd_data_valid``, exactly ``CSW_READOUT_LATENCY`` cycles after the request.
+With ``rd_side`` the side bins are read and cleared in cycle 1 and delayed
+to cycle 3. On the four-word bus a request for bin 0 returns underflow,
+overflow, 0 and 0. On the one-word bus bins 0 and 1 return underflow and
+overflow.
+
+Readout must only address a drained set. Accumulation of that set cannot
+meet the readout because no entry of it arrives before the release.
+
+Init
+----
+
+After reset all banks clear both sets in parallel, one address a cycle, so
+``init_done`` rises ``SHARED_BINS / BANKS`` cycles after reset ends (256 in
+the large build, 128 in the small). The side bins are held at 0 until then.
+``bank_ready`` stays low during init, so an entry offered early is taken in
+the first cycle of ``init_done``.
+
+Verification
+------------
+
+The unit testbench (``dv/units/bins``) drives random bank streams with
+random gaps against a model written from the bank queue and readout rules,
+reads out and checks every bin of each set after its drain, and releases
+it. Readout of one set overlaps accumulation of the other. Every scenario
+runs on both builds.
+
+==============  ==============================================================
+Test            Content
+==============  ==============================================================
+bins-forward    one bin and its neighbours at every spacing from 0 to 6 idle
+                cycles, sets alternating on the same addresses
+bins-random     random addresses, weights and gaps over six jobs, side bins
+bins-drain      marker-only jobs, one loaded bank, markers up to 105 cycles
+                apart
+bins-clamp      bins and side bins walked exactly to both 48-bit limits (no
+                flag), then past them (flag), then back
+bins-reset      reset in mid-traffic, then the same checks on fresh jobs,
+                which also checks the init clear
+==============  ==============================================================
+
+The bound checker (``csw_bins_checker``) asserts the bank handshakes, that
+nothing enters a drained set, readout only of a drained set with data
+exactly three cycles later, held set flags until release, and release
+clearing them.
