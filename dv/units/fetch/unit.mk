@@ -1,0 +1,19 @@
+# Fetch unit tests: random ROIs with errors and backpressure, and the group rate, on both builds.
+
+FETCH_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_fetch_align.v rtl/csw_fetch.v \
+  dv/checkers/csw_fetch_checker.sv dv/checkers/csw_fetch_bind.sv dv/units/fetch/tb_fetch.sv
+FETCH_PARAMS_large := -GLANES=16 -GAXI_DATA_WIDTH=256
+FETCH_PARAMS_small := -GLANES=4 -GAXI_DATA_WIDTH=64
+FETCH_MODE_random := -GMODE=0 -GJOBS=150
+FETCH_MODE_throughput := -GMODE=1
+FETCH_SEED_random-large := 21
+FETCH_SEED_random-small := 22
+FETCH_SEED_throughput-large := 23
+FETCH_SEED_throughput-small := 24
+
+FETCH_TESTS := $(foreach mode,random throughput,$(foreach build,large small,fetch-$(mode)-$(build)))
+TESTS += $(FETCH_TESTS)
+
+$(addprefix test-,$(FETCH_TESTS)): test-fetch-%:
+	@dv/scripts/run_sim.sh fetch-$* $(LOG_DIR) $(FETCH_SEED_$*) tb $(FETCH_FILES) \
+	  $(FETCH_PARAMS_$(lastword $(subst -, ,$*))) $(FETCH_MODE_$(firstword $(subst -, ,$*)))
