@@ -184,6 +184,7 @@ package csw_tb_env_pkg;
       end
       registers.read_okay(REG_DONE_HEAD, record);
       if (record != 0) csw_log::error($sformatf("DONE_HEAD %h with no record waiting", record));
+      scoreboard.check_all_traffic_seen();
       registers.read_okay(REG_ERROR, error_bits);
       if (error_bits[4:0] != scoreboard.expected_error_bits()) begin
         csw_log::error($sformatf("ERROR %h, expected %h", error_bits,
@@ -567,7 +568,7 @@ package csw_tb_env_pkg;
       bit [31:0] error_bits;
       // Big first jobs keep the queue from draining while it is filled
       for (int i = 0; i < 20; i++) begin
-        csw_job job = histogram(0, 256, (i < 2) ? 64 : 2, 16, 1, 1, 1, 1, 4, 0);
+        csw_job job = histogram(0, (i < 2) ? 1024 : 64, (i < 2) ? 128 : 2, 16, 1, 1, 1, 1, 4, 0);
         place(job, 0);
         fill_random(job);
         jobs.push_back(job);

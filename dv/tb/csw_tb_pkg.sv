@@ -309,6 +309,20 @@ package csw_tb_pkg;
       end
     endfunction
 
+    function void check_all_traffic_seen();
+      foreach (expected_reads[i]) begin
+        if (jobs[expected_reads[i].job].read_error_beat < 0) begin
+          csw_log::error($sformatf("read burst %h of job %0d never issued", expected_reads[i].address,
+                                   expected_reads[i].job));
+          break;
+        end
+      end
+      if (expected_writes.size() > 0) begin
+        csw_log::error($sformatf("write burst %h of job %0d never issued", expected_writes[0].address,
+                                 expected_writes[0].job));
+      end
+    endfunction
+
     function bit [4:0] expected_error_bits();
       bit [31:0] all = 0;
       for (int i = error_base; i < retired; i++) all |= model.expected_record(jobs[i]);
@@ -375,6 +389,8 @@ package csw_tb_pkg;
     bit b_valid = 0;
     int aw_handshakes = 0;
     int w_bursts_done = 0;
+    int w_side_beat = 0;
+    int w_side_bursts = 0;
     bit was_in_reset = 0;
 
     // Measurement
@@ -432,6 +448,8 @@ package csw_tb_pkg;
       b_valid = 0;
       aw_handshakes = 0;
       w_bursts_done = 0;
+      w_side_beat = 0;
+      w_side_bursts = 0;
     endfunction
 
     function bit chance(int percent);
@@ -500,7 +518,7 @@ package csw_tb_pkg;
           end
         end
         if (!reset_now) begin
-          if (vif.wvalid && w_beat == 0 && w_bursts_done + 1 > aw_handshakes + vif.awvalid) begin
+          if (vif.wvalid && w_side_beat == 0 && w_side_bursts + 1 > aw_handshakes + vif.awvalid) begin
             csw_log::error("write data ahead of its burst address");
           end
           if (irq_now && !irq_last) irq_rise_cycle = cycle + 1;
@@ -579,7 +597,14 @@ package csw_tb_pkg;
         end
 
         // WRITE DATA
-        if (w_fire) write_beats.push_back(beat);
+        if (w_fire) begin
+          write_beats.push_back(beat);
+          w_side_beat++;
+          if (beat.last) begin
+            w_side_beat = 0;
+            w_side_bursts++;
+          end
+        end
         while (write_beats.size() > 0 && pending_writes.size() > 0) begin
           csw_write_beat_t next = write_beats.pop_front();
           csw_write_burst_t burst = pending_writes[0];

@@ -165,6 +165,7 @@ module tb;
   initial begin
     static bit small_build = SMALL;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hist-random";
+    if (test_name == "spectral-random") max_cycles = 12000000;
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     env = new(small_build, axil, axi);
     void'($value$plusargs("CASES=%s", env.cases_dir));
