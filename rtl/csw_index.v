@@ -125,7 +125,8 @@ module csw_index #(
 
   // JOB CONFIGURATION
   // Fields are copied out of the FIFO at job start, because the FIFO head moves on at the
-  // marker while the job's last beats are still in the lane pipeline.
+  // marker. A job starts only once the data beats of the job before have left the lane
+  // pipeline, because they read the same tables. Markers read none.
   reg  [                 1:0] state_reg;
   reg                         run_empty_reg;
   reg                         cfg_spectral_reg;
@@ -154,13 +155,13 @@ module csw_index #(
   wire [PAIRS*(LANES+1)*K_WIDTH-1:0] lane_offsets;
   wire [                 PAIRS*8-1:0] pair_bases;
 
-  wire                        s1_valid;
-  wire                        s2_valid;
-  wire                        s3_valid;
-  wire                        pipe_empty = !s1_valid && !s2_valid && !s3_valid;
+  wire                        s1_data;
+  wire                        s2_data;
+  wire                        s3_data;
+  wire                        pipe_drained = !s1_data && !s2_data && !s3_data;
   wire                        ctx_empty = ctx_data[CTX_EMPTY];
   wire                        job_start = (state_reg == STATE_IDLE) && ctx_valid &&
-      (ctx_empty || pipe_empty);
+      (ctx_empty || pipe_drained);
   wire                        setup_start = job_start && !ctx_empty;
 
   always @(posedge clk) begin
@@ -372,7 +373,7 @@ module csw_index #(
   reg  [         K_WIDTH-1:0]      s1_row_phase_reg;
   reg  [         K_WIDTH-1:0]      s1_group_phase_reg;
 
-  assign s1_valid = s1_valid_reg;
+  assign s1_data  = s1_valid_reg && !s1_marker_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -435,7 +436,7 @@ module csw_index #(
   reg  [PAIR_INDEX_WIDTH-1:0]      s2_pair_reg;
   reg  [         K_WIDTH-1:0]      s2_base_phase_reg;
 
-  assign s2_valid = s2_valid_reg;
+  assign s2_data  = s2_valid_reg && !s2_marker_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -528,7 +529,7 @@ module csw_index #(
   reg  [           LANES-1:0]      s3_upper_half_reg;
   reg  [LANES*(K_WIDTH-1)-1:0]     s3_half_phase_reg;
 
-  assign s3_valid = s3_valid_reg;
+  assign s3_data  = s3_valid_reg && !s3_marker_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

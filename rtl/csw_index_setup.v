@@ -37,7 +37,6 @@ module csw_index_setup #(
   localparam POSITION_WIDTH = `CSW_DIM_WIDTH + 1;
 
   reg                       busy_reg;
-  reg                       done_reg;
   reg [  COUNTER_WIDTH-1:0] step_reg;
 
   // TILE CONSTANTS
@@ -60,7 +59,7 @@ module csw_index_setup #(
   wire                      last_step = (step_reg == SETUP_STEPS[COUNTER_WIDTH-1:0] - 1'b1);
 
   assign busy = busy_reg;
-  assign done = done_reg;
+  assign done = busy_reg && last_step;
   assign boundary_pattern = pattern_reg;
   assign tile_quotient = quotient_reg;
   assign tile_remainder = remainder_reg;
@@ -84,10 +83,8 @@ module csw_index_setup #(
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
-      done_reg <= 1'b0;
       step_reg <= {COUNTER_WIDTH{1'b0}};
     end else begin
-      done_reg <= busy_reg && last_step;
       if (start) begin
         busy_reg <= 1'b1;
         step_reg <= {COUNTER_WIDTH{1'b0}};

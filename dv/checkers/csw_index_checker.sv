@@ -30,9 +30,9 @@ module csw_index_checker #(
     input wire [                           1:0] state_reg,
     input wire                                  setup_busy,
     input wire                                  setup_start,
-    input wire                                  s1_valid,
-    input wire                                  s2_valid,
-    input wire                                  s3_valid,
+    input wire                                  s1_data,
+    input wire                                  s2_data,
+    input wire                                  s3_data,
     input wire                                  cfg_spectral_reg,
     input wire                                  run_empty_reg,
     input wire [ $clog2(`CSW_MAX_PAIRS)-1:0] pair_reg,
@@ -96,7 +96,7 @@ module csw_index_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) setup_busy |-> state_reg == STATE_SETUP);
   setup_on_empty_pipe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      setup_start |-> !s1_valid && !s2_valid && !s3_valid);
+      setup_start |-> !s1_data && !s2_data && !s3_data);
   pop_at_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctx_pop |-> grp_valid && grp_ready && grp_marker);

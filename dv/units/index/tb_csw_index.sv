@@ -7,6 +7,7 @@ module tb;
   parameter SHARED_BINS = 4096;
   parameter SPECTRAL = 0;  // 0 histogram and empty jobs, 1 spectral jobs
   parameter JOBS = 60;
+  parameter THROUGHPUT = 0;  // 1: no gaps, no backpressure, rate checked per job
   parameter MAX_CYCLES = 3000000;
 
   localparam BIN_INDEX_WIDTH = $clog2(SHARED_BINS);
@@ -134,6 +135,9 @@ module tb;
   int beats_seen = 0;
   longint cycle = 0;
   longint last_progress = 0;
+  longint accept_cycle;
+  int setup_cycles_max = 0;
+  longint previous_marker_cycle = -1;
 
   function automatic int pick(int low, int high);
     return low + int'($urandom % (high - low + 1));
@@ -349,7 +353,7 @@ module tb;
   // GROUP DRIVER
   task automatic send_group(bit marker, bit read_error, int row, int column,
                             int pixels[LANES], bit valid[LANES]);
-    repeat (($urandom % 4 == 0) ? pick(1, 3) : 0) @(negedge clk);
+    if (THROUGHPUT == 0) repeat (($urandom % 4 == 0) ? pick(1, 3) : 0) @(negedge clk);
     grp_valid = 1'b1;
     grp_marker = marker;
     grp_read_error = read_error;
@@ -361,6 +365,7 @@ module tb;
     end
     @(posedge clk);
     while (!grp_ready) @(posedge clk);
+    accept_cycle = cycle;
     @(negedge clk);
     grp_valid = 1'b0;
     grp_marker = 1'b0;
@@ -376,6 +381,9 @@ module tb;
     int groups_per_row;
     int group_count = 0;
     bit cut = 0;
+    longint first_cycle = 0;
+    longint last_cycle = 0;
+    int beats_per_group;
     groups_per_row = (job.width + LANES - 1) / LANES;
     if (!job.empty) begin
       for (int row = 0; row < job.height && !cut; row++) begin
@@ -395,6 +403,8 @@ module tb;
           if (job.spectral) model_spectral(job, row, g * LANES, pixels, valid);
           else model_histogram(job, row, g * LANES, pixels, valid);
           send_group(0, 0, row, g * LANES, pixels, valid);
+          if (group_count == 0) first_cycle = accept_cycle;
+          last_cycle = accept_cycle;
           group_count++;
         end
       end
@@ -405,6 +415,19 @@ module tb;
     end
     model_marker(job.read_error);
     send_group(1, job.read_error, $urandom % 65536, $urandom % 65536, pixels, valid);
+    if (THROUGHPUT != 0 && group_count > 0) begin
+      beats_per_group = job.spectral ? job.pairs : 1;
+      $display("tb: job of %0d groups, %0d cycles from first to last group, start %0d cycles",
+               group_count, last_cycle - first_cycle + 1, first_cycle - previous_marker_cycle);
+      if (last_cycle - first_cycle != (group_count - 1) * beats_per_group) begin
+        $display("tb: rate below one group every %0d cycles", beats_per_group);
+        errors++;
+      end
+      if (first_cycle - previous_marker_cycle > setup_cycles_max) begin
+        setup_cycles_max = first_cycle - previous_marker_cycle;
+      end
+    end
+    previous_marker_cycle = accept_cycle;
   endtask
 
   initial begin : g_groups
@@ -420,7 +443,7 @@ module tb;
   int ready_percent = 70;
   always @(negedge clk) begin
     if ($urandom % 500 == 0) ready_percent = ($urandom % 2) ? 100 : pick(10, 90);
-    upd_ready = rst_n && (($urandom % 100) < ready_percent);
+    upd_ready = rst_n && ((THROUGHPUT != 0) || (($urandom % 100) < ready_percent));
   end
 
   // MONITOR
@@ -490,7 +513,21 @@ module tb;
     int job_count;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    if (SPECTRAL != 0) begin
+    if (THROUGHPUT != 0) begin
+      job_list.push_back(make_histogram(2));
+      job_list[0].width = 8 * LANES + 5;
+      job_list[0].height = 6;
+      job_list[0].tile_width = 3;
+      job_list.push_back(make_histogram(1));
+      job_list[1].width = 16 * LANES;
+      job_list[1].height = 3;
+      job_list[1].flat = 1;
+      job_list.push_back(make_spectral(64));
+      job_list[2].pairs = 8;
+      job_list.push_back(make_spectral(6));
+      job_list[3].pairs = 3;
+      job_list.push_back(make_histogram(0));
+    end else if (SPECTRAL != 0) begin
       // every even size once, then random sizes
       for (int size = 4; size <= 64; size += 2) job_list.push_back(make_spectral(size));
       for (int i = 0; i < JOBS / 4; i++) job_list.push_back(make_spectral(2 * pick(2, 32)));
@@ -502,9 +539,9 @@ module tb;
       end
     end
     // shuffle empty jobs in and set read errors
-    job_list.shuffle();
+    if (THROUGHPUT == 0) job_list.shuffle();
     foreach (job_list[i]) begin
-      job_list[i].read_error = ($urandom % 6 == 0);
+      job_list[i].read_error = (THROUGHPUT == 0) && ($urandom % 6 == 0);
       job_list[i].groups_kept = pick(0, ((job_list[i].width + LANES - 1) / LANES) *
                                         (job_list[i].height > 0 ? job_list[i].height : 1));
       job_list[i].lanes_kept = pick(0, LANES - 1);
@@ -520,6 +557,10 @@ module tb;
     end
     $display("tb: %0d jobs, %0d beats, %0d markers, %0d errors", job_count, beats_seen,
              markers_seen, errors);
+    if (THROUGHPUT != 0) begin
+      $display("tb: longest gap from a marker to the next job's first group %0d cycles",
+               setup_cycles_max);
+    end
     if (errors == 0 && markers_seen == job_count) begin
       $display("CSW_TEST_RESULT PASS");
     end else begin

@@ -5,14 +5,16 @@ INDEX_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_skid.v \
   dv/checkers/csw_index_bind.sv dv/units/index/tb_csw_index.sv
 INDEX_LARGE := -GLANES=16 -GSHARED_BINS=4096
 INDEX_SMALL := -GLANES=4 -GSHARED_BINS=1024
-INDEX_TESTS := index-histogram-large index-histogram-small index-spectral-large index-spectral-small
+INDEX_TESTS := index-histogram-large index-histogram-small index-spectral-large index-spectral-small \
+  index-throughput-large index-throughput-small
 
 TESTS += $(INDEX_TESTS)
 
 index_build = $(if $(findstring -large,$(1)),$(INDEX_LARGE),$(INDEX_SMALL))
 index_mode = $(if $(findstring -spectral-,$(1)),1,0)
+index_rate = $(if $(findstring -throughput-,$(1)),1,0)
 index_seed = $(if $(findstring -large,$(1)),21,22)
 
 $(addprefix test-,$(INDEX_TESTS)): test-%:
 	@dv/scripts/run_sim.sh $* $(LOG_DIR) $(call index_seed,$*) tb $(INDEX_FILES) \
-	  $(call index_build,$*) -GSPECTRAL=$(call index_mode,$*)
+	  $(call index_build,$*) -GSPECTRAL=$(call index_mode,$*) -GTHROUGHPUT=$(call index_rate,$*)
