@@ -136,17 +136,17 @@ spectral job with N = 64, 8 pairs and 8-bit pixels.
 Cover points
 ------------
 
-From the ports we can see and count the following, and every test above
-reaches them:
+The covergroups in ``csw_coverage`` count what the ports show:
 
-* every pixel format, every byte offset, histogram and spectral mode, private
-  and direct path, every descriptor check;
-* read bursts split at 256-byte boundaries, a last beat with clear strobes,
-  read and write responses other than OKAY;
-* a full descriptor queue and a dropped push;
-* a reset with reads and writes outstanding.
+* per job: mode, pixel format, private or direct path (from the record),
+  configuration, read and write errors, the first byte's offset within a
+  beat, and the tile count, with mode crossed with path and with format;
+* per burst: read or write, burst length (1, 2 to 7, 8, 9 to 32), and a last
+  write beat with clear strobes;
+* the descriptor queue empty, partly filled and full, and a dropped push.
 
 Merges, bank conflicts and flush races are internal to the design and cannot
 be observed at the ports. The flat frame and the one-bin private job force
-merges and a single hot bin, but their occurrence is not counted here.
-Covergroups are not written yet.
+merges and a single hot bin, but their occurrence is not counted here. The
+simulator's coverage report is the record; the testbench does not read its
+own coverage.

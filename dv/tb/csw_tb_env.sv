@@ -151,6 +151,7 @@ package csw_tb_env_pkg;
       while (popped < jobs.size()) begin
         bit [31:0] status;
         read_status(status);
+        scoreboard.coverage.queue_cg.sample(status[12:8], 0);
         if (status[20:16] > 0) begin
           for (int i = 0; i < status[20:16]; i++) begin
             pop_record();
@@ -577,6 +578,7 @@ package csw_tb_env_pkg;
       read_status(status);
       registers.read_okay(REG_ERROR, error_bits);
       $display("CSW_INFO after 20 pushes STATUS %h ERROR %h", status, error_bits);
+      scoreboard.coverage.queue_cg.sample(status[12:8], error_bits[0]);
       if (!error_bits[0]) begin
         csw_log::error("no QUEUE_OVERFLOW after 20 pushes behind a long job");
         return;

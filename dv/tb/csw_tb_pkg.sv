@@ -142,6 +142,55 @@ package csw_tb_pkg;
     endtask
   endclass
 
+  // COVERAGE SEEN AT THE PORTS
+  class csw_coverage;
+    covergroup job_cg with function sample (
+        bit mode, bit [1:0] format, bit private_path, bit config_error, bit read_error,
+        bit write_error, int offset, int tiles);
+      mode_cp: coverpoint mode;
+      format_cp: coverpoint format;
+      path_cp: coverpoint private_path;
+      config_cp: coverpoint config_error;
+      read_error_cp: coverpoint read_error;
+      write_error_cp: coverpoint write_error;
+      offset_cp: coverpoint offset {bins offsets[] = {[0 : 31]};}
+      tiles_cp: coverpoint tiles {
+        bins one = {1};
+        bins several = {[2 : 16]};
+        bins many = {[17 : 4096]};
+      }
+      mode_path_cross: cross mode_cp, path_cp;
+      format_mode_cross: cross format_cp, mode_cp;
+    endgroup
+
+    covergroup burst_cg with function sample (bit write, int beats, bit partial_strobe);
+      write_cp: coverpoint write;
+      beats_cp: coverpoint beats {
+        bins single = {1};
+        bins short_burst = {[2 : 7]};
+        bins eight = {8};
+        bins long_burst = {[9 : 32]};
+      }
+      partial_cp: coverpoint partial_strobe;
+      write_beats_cross: cross write_cp, beats_cp;
+    endgroup
+
+    covergroup queue_cg with function sample (int queued, bit overflow);
+      queued_cp: coverpoint queued {
+        bins empty = {0};
+        bins some = {[1 : 15]};
+        bins full = {16};
+      }
+      overflow_cp: coverpoint overflow;
+    endgroup
+
+    function new();
+      job_cg = new();
+      burst_cg = new();
+      queue_cg = new();
+    endfunction
+  endclass
+
   // SCOREBOARD
   class csw_scoreboard;
     csw_model model;
@@ -155,6 +204,7 @@ package csw_tb_pkg;
     int error_base = 0;
     bit check_spectra = 1;
     real worst_margin = 1.0e30;
+    csw_coverage coverage = new();
 
     // Spectral references from the case files, per job and pair
     real reference_real[int][MAX_PAIRS];
@@ -239,6 +289,10 @@ package csw_tb_pkg;
                                  write_bursts_total[job.index]));
       end
       check_words(job);
+      coverage.job_cg.sample(job.mode, job.format, record[RECORD_PRIVATE],
+                             record[RECORD_CONFIG_ERROR], record[RECORD_READ_ERROR],
+                             record[RECORD_WRITE_ERROR], int'(job.source % model.bus_bytes),
+                             job.tiles_x * job.tiles_y);
     endfunction
 
     function void check_words(csw_job job);
@@ -549,6 +603,7 @@ package csw_tb_pkg;
           burst.beats = ar_length + 1;
           burst.job = scoreboard.match_read(ar_address, ar_length + 1);
           burst.ready_cycle = cycle + $urandom_range(read_latency_min, read_latency_max);
+          scoreboard.coverage.burst_cg.sample(0, burst.beats, 0);
           if (pending_reads.size() + r_active >= 32) begin
             csw_log::error("more than 32 read bursts outstanding");
           end
@@ -623,6 +678,7 @@ package csw_tb_pkg;
                                      last_expected));
           end
           w_beat++;
+          if (w_beat == burst.burst.beats) scoreboard.coverage.burst_cg.sample(1, burst.burst.beats, next.strobe[bus_bytes-1] == 0);
           if (w_beat == burst.burst.beats) begin
             csw_response_t response;
             response.job = burst.burst.job;
