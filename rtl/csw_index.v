@@ -155,6 +155,11 @@ module csw_index #(
   wire [PAIRS*(LANES+1)*K_WIDTH-1:0] lane_offsets;
   wire [                 PAIRS*8-1:0] pair_bases;
 
+  // Multiples of B, padded with zeros so that every step index reads inside the table
+  wire [(1<<STEP_WIDTH)*BIN_INDEX_WIDTH-1:0] multiples_padded = {
+    {((1 << STEP_WIDTH) - LANES - 1) * BIN_INDEX_WIDTH{1'b0}}, bin_multiples
+  };
+
   wire                        s1_data;
   wire                        s2_data;
   wire                        s3_data;
@@ -279,9 +284,9 @@ module csw_index #(
   wire [STEP_WIDTH-1:0] step_carry = ({{(COUNT_WIDTH - STEP_WIDTH) {1'b0}}, quotient_plus_one} >
       columns_left_now) ? columns_left_now[STEP_WIDTH-1:0] : quotient_plus_one;
   wire [BIN_INDEX_WIDTH-1:0] base_plain = column_base_now +
-      bin_multiples[step_plain*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH];
+      multiples_padded[step_plain*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH];
   wire [BIN_INDEX_WIDTH-1:0] base_carry = column_base_now +
-      bin_multiples[step_carry*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH];
+      multiples_padded[step_carry*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH];
   wire [DIM_WIDTH-1:0] phase_plain = phase_now -
       {{(DIM_WIDTH - STEP_WIDTH) {1'b0}}, tile_remainder};
   wire [DIM_WIDTH-1:0] phase_wrap = phase_now + tile_width_less_remainder;
@@ -588,7 +593,7 @@ module csw_index #(
         lane_underflow = s3_underflow_reg[l];
         lane_overflow = s3_overflow_reg[l];
         lane_bin = s3_tile_base_reg + s3_value_reg[l*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] +
-            bin_multiples[s3_tile_step_reg[l*STEP_WIDTH+:STEP_WIDTH]*BIN_INDEX_WIDTH+:
+            multiples_padded[s3_tile_step_reg[l*STEP_WIDTH+:STEP_WIDTH]*BIN_INDEX_WIDTH+:
                           BIN_INDEX_WIDTH];
         lane_weight = {{(WEIGHT_WIDTH - 1) {1'b0}}, 1'b1};
       end
