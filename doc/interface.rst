@@ -353,7 +353,7 @@ asserts are abandoned, because the interconnect is reset with the block.
 
 In the first cycle after ``rst_n`` rises the register slave accepts accesses
 and descriptors can be pushed. The block then clears both bin sets and the
-private bins, which takes at most 256 cycles, and sets ``STATUS.INIT_DONE``.
+private bins, which takes at most 300 cycles, and sets ``STATUS.INIT_DONE``.
 Jobs start after that.
 
 Performance

@@ -160,7 +160,8 @@ Signal                   Width                         Meaning
 The side updates have no ready. csw_bins takes one of each every cycle. A
 marker enters every bank queue in the same cycle, after every entry of the
 beats before it, so a side update always reaches csw_bins before its job's
-marker leaves any queue.
+marker leaves any queue. No job starts before both units report ``init_done``,
+so no side update arrives while csw_bins is still clearing.
 
 Set state and readout (csw_bins and csw_out)
 --------------------------------------------

@@ -25,10 +25,12 @@ module csw_ram_1r1w #(
   generate
     if (USE_MACRO) begin : g_macro
       // MACRO TILES
+      // Macro bits above WIDTH are padding and never read.
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [ROWS*COLUMNS*MACRO_WIDTH-1:0] tile_rdata;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [   COLUMNS*MACRO_WIDTH-1:0] padded_wdata;
       wire [   COLUMNS*MACRO_WIDTH-1:0] padded_wmask;
-      reg  [      ROW_SELECT_WIDTH-1:0] row_select_reg;
       reg  [                 WIDTH-1:0] rd_data_reg;
 
       assign padded_wdata = {{(COLUMNS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_data};
@@ -62,15 +64,19 @@ module csw_ram_1r1w #(
       end
 
       // OUTPUT REGISTER
-      always @(posedge clk) begin
-        if (rd_en) begin
-          if (ROWS > 1) begin
-            row_select_reg <= rd_addr[ADDR_WIDTH-1:ADDR_WIDTH-ROW_SELECT_WIDTH];
-          end else begin
-            row_select_reg <= {ROW_SELECT_WIDTH{1'b0}};
+      if (ROWS > 1) begin : g_row_mux
+        reg [ROW_SELECT_WIDTH-1:0] row_select_reg;
+
+        always @(posedge clk) begin
+          if (rd_en) begin
+            row_select_reg <= rd_addr[ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
           end
+          rd_data_reg <= tile_rdata[row_select_reg*COLUMNS*MACRO_WIDTH+:WIDTH];
         end
-        rd_data_reg <= tile_rdata[row_select_reg*COLUMNS*MACRO_WIDTH+:WIDTH];
+      end else begin : g_row_single
+        always @(posedge clk) begin
+          rd_data_reg <= tile_rdata[WIDTH-1:0];
+        end
       end
       assign rd_data = rd_data_reg;
     end else begin : g_flops
