@@ -81,17 +81,15 @@ module csw_out #(
   localparam HALF_WIDTH = 6;  // M, 2 to 32
   localparam PHASE_WIDTH = 7;  // holds p + WORDS_PER_BEAT and 2 * M
   localparam ROM_INDEX_WIDTH = 10;
-  // Cycles from the last phase-bin request to the first spectrum request, so
-  // that the spectrum group meets the final pair sums at the packer.
+  // A spectrum group may be requested this many cycles after the read that
+  // completes its last pair, so that it meets the pair sums at the packer.
   localparam COMBINE_LATENCY = 6;
-  localparam SPECTRUM_WAIT = COMBINE_LATENCY - 2;
 
   // SEQUENCER STATES
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_DRAIN = 3'd1;
   localparam [2:0] STATE_READ = 3'd2;
   localparam [2:0] STATE_SIDE = 3'd3;
-  localparam [2:0] STATE_WAIT = 3'd4;
   localparam [2:0] STATE_SPECTRUM = 3'd5;
   localparam [2:0] STATE_FLUSH = 3'd6;
 
@@ -191,7 +189,7 @@ module csw_out #(
   reg     [      COUNT_WIDTH-1:0] remaining_reg;
   reg     [      PHASE_WIDTH-1:0] phase_reg;
   reg     [                  3:0] pair_reg;
-  reg     [                  2:0] wait_reg;
+  reg     [                  3:0] pairs_done_reg       [0:COMBINE_LATENCY-1];
   reg     [                  4:0] spectrum_left_reg;
   reg     [SPECTRUM_GROUP_WIDTH-1:0] spectrum_group_reg;
 
@@ -211,6 +209,15 @@ module csw_out #(
   wire                          last_spectrum = (spectrum_left_reg <= WORDS_PER_BEAT[4:0]);
 
   assign job_start = (state_reg == STATE_IDLE) && (pending_count_reg != 0);
+
+  // PAIRS DONE
+  // Pairs whose every phase bin has been requested, delayed by the combine
+  // latency. A spectrum group waits for the last pair it carries.
+  wire [               4:0] group_last_word = ({{(5 - SPECTRUM_GROUP_WIDTH) {1'b0}}, spectrum_group_reg} <<
+      WORD_SHIFT) + (WORDS_PER_BEAT[4:0] - 5'd1);
+  wire [               3:0] group_pairs = group_last_word[4:1] + 4'd1;
+  wire [               3:0] pairs_needed = (group_pairs > job_pairs_reg) ? job_pairs_reg : group_pairs;
+  wire                      spectrum_ready = (pairs_done_reg[COMBINE_LATENCY-1] >= pairs_needed);
 
   // issue strobes
   reg                           issue_read;
@@ -245,7 +252,7 @@ module csw_out #(
         if (credit_ok) begin
           issue_read = 1'b1;
           if (last_read) begin
-            state_next = job_mode_reg ? STATE_WAIT : STATE_SIDE;
+            state_next = job_mode_reg ? STATE_SPECTRUM : STATE_SIDE;
           end
         end
       end
@@ -257,13 +264,8 @@ module csw_out #(
           end
         end
       end
-      STATE_WAIT: begin
-        if (wait_reg == 3'd0) begin
-          state_next = STATE_SPECTRUM;
-        end
-      end
       STATE_SPECTRUM: begin
-        if (credit_ok) begin
+        if (credit_ok && spectrum_ready) begin
           issue_spectrum = 1'b1;
           if (last_spectrum) begin
             state_next = STATE_FLUSH;
@@ -341,6 +343,22 @@ module csw_out #(
     end
   end
 
+  integer done_stage;
+  always @(posedge clk) begin
+    if (!rst_n || state_reg == STATE_DRAIN) begin
+      for (done_stage = 0; done_stage < COMBINE_LATENCY; done_stage = done_stage + 1) begin
+        pairs_done_reg[done_stage] <= 4'd0;
+      end
+    end else begin
+      if (issue_read) begin
+        pairs_done_reg[0] <= last_read ? job_pairs_reg : pair_next;
+      end
+      for (done_stage = 1; done_stage < COMBINE_LATENCY; done_stage = done_stage + 1) begin
+        pairs_done_reg[done_stage] <= pairs_done_reg[done_stage-1];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (job_start) begin
       job_context_reg    <= sequence_reg;
@@ -358,7 +376,6 @@ module csw_out #(
       pair_reg          <= 4'd0;
       spectrum_left_reg <= {job_pairs_reg, 1'b0};
       spectrum_group_reg <= {SPECTRUM_GROUP_WIDTH{1'b0}};
-      wait_reg          <= SPECTRUM_WAIT[2:0];
     end
     if (issue_read) begin
       bin_reg       <= last_read ? {COUNT_WIDTH{1'b0}} : bin_reg + WORDS_PER_BEAT[COUNT_WIDTH-1:0];
@@ -368,9 +385,6 @@ module csw_out #(
     end
     if (issue_side) begin
       bin_reg <= bin_reg + WORDS_PER_BEAT[COUNT_WIDTH-1:0];
-    end
-    if (state_reg == STATE_WAIT) begin
-      wait_reg <= wait_reg - 3'd1;
     end
     if (issue_spectrum) begin
       spectrum_left_reg  <= spectrum_left_reg - WORDS_PER_BEAT[4:0];
@@ -698,7 +712,7 @@ module csw_out #(
   assign retire_overflow    = retire_overflow_reg;
 
   // verilator lint_off UNUSED
-  wire unused_out = |{rd_data_valid, beat_push_ready, combine_busy, job_width[`CSW_DIM_WIDTH-1:HALF_WIDTH+1],
+  wire unused_out = |{rd_data_valid, group_last_word[0], beat_push_ready, combine_busy, job_width[`CSW_DIM_WIDTH-1:HALF_WIDTH+1],
                       job_width[0]};
   // verilator lint_on UNUSED
 
