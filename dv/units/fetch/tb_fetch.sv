@@ -4,7 +4,7 @@
 module tb;
   parameter int LANES = 16;
   parameter int AXI_DATA_WIDTH = 256;
-  parameter int MODE = 0;  // 0 random jobs, 1 throughput
+  parameter int MODE = 0;  // 0 random jobs, 1 throughput, 2 read errors
   parameter int JOBS = 80;
   parameter int WATCHDOG_CYCLES = 2000000;
 
@@ -292,7 +292,12 @@ module tb;
     if (pick < 40) job.width = $urandom_range(1, 3 * LANES);
     else if (pick < 85) job.width = $urandom_range(1, 300);
     else job.width = $urandom_range(300, 700);
-    job.height = ($urandom_range(0, 9) == 0) ? $urandom_range(8, 24) : $urandom_range(1, 5);
+    job.height = ($urandom_range(0, 5) == 0) ? $urandom_range(8, 40) : $urandom_range(1, 5);
+    if (MODE == 2) begin
+      job.empty  = ($urandom_range(0, 99) < 5);
+      job.width  = $urandom_range(LANES, 700);
+      job.height = $urandom_range(4, 40);
+    end
     job.base = {2'b00, 6'($urandom), 32'($urandom)};
     job.base = job.base & ~40'(pb - 1);
     row_bytes = job.width * pb;
@@ -302,11 +307,22 @@ module tb;
     else if (pick < 35) job.stride = 24'(((row_bytes + BUS_BYTES - 1) / BUS_BYTES) * BUS_BYTES);
     else job.stride = 24'(row_bytes + $urandom_range(0, 1000));
     job.stride = job.stride & ~24'(pb - 1);
+    // The first jobs of a random run take every byte offset in the beat for every format
+    if (MODE == 0 && j < 4 * BUS_BYTES) begin
+      job.empty  = 1'b0;
+      job.format = 2'(j / BUS_BYTES);
+      pb = pixel_bytes(job.format);
+      job.width = $urandom_range(1, 3 * LANES);
+      job.base = (job.base & ~40'(BUS_BYTES - 1)) | 40'((j % BUS_BYTES) & ~(pb - 1));
+      job.stride = 24'((job.width * pb + $urandom_range(0, 200)) & ~(pb - 1));
+    end
     job.error_beat = -1;
     jobs[j] = job;
     build_bursts(j, total);
-    if (!job.empty && $urandom_range(0, 99) < 15) begin
-      jobs[j].error_beat = $urandom_range(0, total - 1);
+    if (!job.empty && $urandom_range(0, 99) < ((MODE == 2) ? 60 : 15)) begin
+      // Early errors often leave the job's reads half issued
+      jobs[j].error_beat = ($urandom_range(0, 1) == 0) ? $urandom_range(0, (total - 1) / 4) :
+          $urandom_range(0, total - 1);
     end
     build_groups(j);
   endtask
@@ -352,7 +368,7 @@ module tb;
     @(posedge clk);
     for (int j = 0; j < job_count; j++) begin
       // Bursts of back-to-back jobs, with idle gaps now and then
-      if (MODE == 0 && $urandom_range(0, 3) == 0) repeat ($urandom_range(1, 200)) @(posedge clk);
+      if (MODE != 1 && $urandom_range(0, 3) == 0) repeat ($urandom_range(1, 200)) @(posedge clk);
       // A push is a one-cycle strobe given only while job_ready is high.
       while (!job_ready) @(posedge clk);
       job_push <= 1'b1;
@@ -370,7 +386,7 @@ module tb;
 
   // Random phases of heavy backpressure
   always @(posedge clk) begin
-    if (MODE == 0 && cycle % 5000 == 0) begin
+    if (MODE != 1 && cycle % 5000 == 0) begin
       arready_percent   = $urandom_range(10, 100);
       rvalid_percent    = $urandom_range(10, 100);
       grp_ready_percent = $urandom_range(5, 100);
@@ -484,6 +500,16 @@ module tb;
     end
   end
 
+  // Error paths seen, for the log
+  int drain_count_jobs = 0;
+  int drain_walk_jobs = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.r_state_reg != $past(dut.r_state_reg)) begin
+      if (dut.r_state_reg == 3'd5) drain_count_jobs++;
+      if (dut.r_state_reg == 3'd4) drain_walk_jobs++;
+    end
+  end
+
   // GROUP MONITOR
   always @(posedge clk) begin
     group_t e;
@@ -545,6 +571,7 @@ module tb;
     end
     $display("jobs %0d groups %0d markers %0d max outstanding %0d", job_count, groups_seen,
              markers_seen, max_outstanding);
+    $display("failed jobs drained by count %0d, by walk %0d", drain_count_jobs, drain_walk_jobs);
     if (MODE == 1) begin
       warm = 256 / LANES;
       n = group_times.size() - warm;
@@ -560,7 +587,8 @@ module tb;
 
   initial begin
     wait (rst_n);
-    while (markers_seen < job_count && cycle < WATCHDOG_CYCLES) @(posedge clk);
+    while ((markers_seen < job_count || pending.size() != 0) && cycle < WATCHDOG_CYCLES)
+      @(posedge clk);
     repeat (300) @(posedge clk);
     if (cycle >= WATCHDOG_CYCLES) fail("watchdog: test did not finish");
     final_checks();

@@ -1,17 +1,20 @@
-# Fetch unit tests: random ROIs with errors and backpressure, and the group rate, on both builds.
+# Fetch unit tests on both builds: random ROIs under backpressure, read errors, and the group rate.
 
 FETCH_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_fetch_align.v rtl/csw_fetch.v \
   dv/checkers/csw_fetch_checker.sv dv/checkers/csw_fetch_bind.sv dv/units/fetch/tb_fetch.sv
 FETCH_PARAMS_large := -GLANES=16 -GAXI_DATA_WIDTH=256
 FETCH_PARAMS_small := -GLANES=4 -GAXI_DATA_WIDTH=64
-FETCH_MODE_random := -GMODE=0 -GJOBS=150
+FETCH_MODE_random := -GMODE=0 -GJOBS=220
 FETCH_MODE_throughput := -GMODE=1
+FETCH_MODE_error := -GMODE=2 -GJOBS=60
 FETCH_SEED_random-large := 21
 FETCH_SEED_random-small := 22
 FETCH_SEED_throughput-large := 23
 FETCH_SEED_throughput-small := 24
+FETCH_SEED_error-large := 25
+FETCH_SEED_error-small := 26
 
-FETCH_TESTS := $(foreach mode,random throughput,$(foreach build,large small,fetch-$(mode)-$(build)))
+FETCH_TESTS := $(foreach mode,random error throughput,$(foreach build,large small,fetch-$(mode)-$(build)))
 TESTS += $(FETCH_TESTS)
 
 $(addprefix test-,$(FETCH_TESTS)): test-fetch-%:
