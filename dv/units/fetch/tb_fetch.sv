@@ -4,7 +4,7 @@
 module tb;
   parameter int LANES = 16;
   parameter int AXI_DATA_WIDTH = 256;
-  parameter int MODE = 0;  // 0 random jobs, 1 throughput, 2 read errors
+  parameter int MODE = 0;  // 0 random jobs, 1 throughput, 2 read errors, 3 held groups
   parameter int JOBS = 80;
   parameter int WATCHDOG_CYCLES = 2000000;
 
@@ -341,9 +341,23 @@ module tb;
   endtask
 
   // JOB DRIVER
+  int total_unused;
   initial begin
     salt = $urandom;
-    if (MODE == 1) begin
+    if (MODE == 3) begin
+      arready_percent = 100;
+      rvalid_percent = 100;
+      latency_min = THROUGHPUT_LATENCY;
+      latency_max = THROUGHPUT_LATENCY;
+      job_count = 1;
+      make_throughput_job(0);
+      jobs[0].width = 64;
+      jobs[0].height = 64;
+      jobs[0].stride = 24'd128;
+      expected_groups.delete();
+      build_bursts(0, total_unused);
+      build_groups(0);
+    end else if (MODE == 1) begin
       arready_percent = 100;
       rvalid_percent = 100;
       grp_ready_percent = 100;
@@ -513,7 +527,8 @@ module tb;
   // GROUP MONITOR
   always @(posedge clk) begin
     group_t e;
-    grp_ready <= ($urandom_range(0, 99) < grp_ready_percent);
+    if (MODE == 3) grp_ready <= (cycle % 8 == 0);
+    else grp_ready <= ($urandom_range(0, 99) < grp_ready_percent);
     if (rst_n && grp_valid && grp_ready) begin
       if (expected_groups.size() == 0) begin
         fail("group with none expected");
@@ -572,6 +587,14 @@ module tb;
     $display("jobs %0d groups %0d markers %0d max outstanding %0d", job_count, groups_seen,
              markers_seen, max_outstanding);
     $display("failed jobs drained by count %0d, by walk %0d", drain_count_jobs, drain_walk_jobs);
+    if (MODE == 3) begin
+      // Groups still inside the unit when its last beat is taken
+      n = 0;
+      for (int i = 0; i < group_times.size(); i++) if (group_times[i] > last_beat_accept_time) n++;
+      $display("held groups: %0d groups left after the last beat, the last one %0d cycles later", n,
+               group_times[group_times.size()-1] - last_beat_accept_time);
+      if (n > 2) fail("more than the output register and one group held after the last beat");
+    end
     if (MODE == 1) begin
       warm = 256 / LANES;
       n = group_times.size() - warm;

@@ -7,14 +7,17 @@ FETCH_PARAMS_small := -GLANES=4 -GAXI_DATA_WIDTH=64
 FETCH_MODE_random := -GMODE=0 -GJOBS=220
 FETCH_MODE_throughput := -GMODE=1
 FETCH_MODE_error := -GMODE=2 -GJOBS=60
+FETCH_MODE_held := -GMODE=3
 FETCH_SEED_random-large := 21
 FETCH_SEED_random-small := 22
 FETCH_SEED_throughput-large := 23
 FETCH_SEED_throughput-small := 24
 FETCH_SEED_error-large := 25
 FETCH_SEED_error-small := 26
+FETCH_SEED_held-large := 27
+FETCH_SEED_held-small := 28
 
-FETCH_TESTS := $(foreach mode,random error throughput,$(foreach build,large small,fetch-$(mode)-$(build)))
+FETCH_TESTS := $(foreach mode,random error throughput held,$(foreach build,large small,fetch-$(mode)-$(build)))
 TESTS += $(FETCH_TESTS)
 
 $(addprefix test-,$(FETCH_TESTS)): test-fetch-%:
