@@ -155,6 +155,9 @@ Test                     Content
                          downstream: one group a cycle after the first row
 ``fetch-held-*``         64x64 12-bit ROI with ``grp_ready`` one cycle in eight:
                          at most two groups left after the last beat
+``fetch-reset-*``        reset for 2 to 10 cycles with bursts in flight, then the
+                         next job pushed in the first cycle after it and every
+                         later job checked as above
 =======================  ==========================================================
 
 Measured on both builds: 1.0 groups a cycle on the throughput ROI (16 and 4

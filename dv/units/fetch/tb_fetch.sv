@@ -4,7 +4,7 @@
 module tb;
   parameter int LANES = 16;
   parameter int AXI_DATA_WIDTH = 256;
-  parameter int MODE = 0;  // 0 random jobs, 1 throughput, 2 read errors, 3 held groups
+  parameter int MODE = 0;  // 0 random jobs, 1 throughput, 2 read errors, 3 held groups, 4 reset
   parameter int JOBS = 80;
   parameter int WATCHDOG_CYCLES = 2000000;
 
@@ -340,6 +340,39 @@ module tb;
     build_groups(j);
   endtask
 
+  // RESET IN MID-TRAFFIC
+  int reset_job = JOBS / 2;
+  bit reset_request = 1'b0;
+  bit reset_done = 1'b0;
+  int first_job = 0;
+  int resets_seen = 0;
+
+  initial begin
+    if (MODE == 4) begin
+      wait (reset_request);
+      repeat ($urandom_range(0, 300)) @(posedge clk);
+      $display("reset at cycle %0d with %0d bursts pending and %0d groups expected", cycle,
+               pending.size(), expected_groups.size());
+      rst_n <= 1'b0;
+      repeat ($urandom_range(2, 10)) @(posedge clk);
+      rst_n <= 1'b1;
+      reset_done = 1'b1;
+    end
+  end
+
+  // Work in flight at the reset is abandoned with it
+  always @(posedge clk) begin
+    if (MODE == 4 && reset_request && !rst_n && first_job != reset_job) begin
+      group_t kept[$];
+      first_job = reset_job;
+      markers_seen = reset_job;
+      ar_job = reset_job;
+      foreach (expected_groups[i]) if (expected_groups[i].job >= reset_job) kept.push_back(expected_groups[i]);
+      expected_groups = kept;
+      resets_seen++;
+    end
+  end
+
   // JOB DRIVER
   int total_unused;
   initial begin
@@ -381,8 +414,15 @@ module tb;
     rst_n <= 1'b1;
     @(posedge clk);
     for (int j = 0; j < job_count; j++) begin
+      if (MODE == 4 && j == reset_job) begin
+        // The first job after the reset is pushed in its first cycle
+        reset_request = 1'b1;
+        wait (reset_done);
+        @(posedge clk);
+      end
       // Bursts of back-to-back jobs, with idle gaps now and then
-      if (MODE != 1 && $urandom_range(0, 3) == 0) repeat ($urandom_range(1, 200)) @(posedge clk);
+      if (MODE != 1 && j != reset_job && $urandom_range(0, 3) == 0)
+        repeat ($urandom_range(1, 200)) @(posedge clk);
       // A push is a one-cycle strobe given only while job_ready is high.
       while (!job_ready) @(posedge clk);
       job_push <= 1'b1;
@@ -400,7 +440,7 @@ module tb;
 
   // Random phases of heavy backpressure
   always @(posedge clk) begin
-    if (MODE != 1 && cycle % 5000 == 0) begin
+    if ((MODE == 0 || MODE == 2 || MODE == 4) && cycle % 5000 == 0) begin
       arready_percent   = $urandom_range(10, 100);
       rvalid_percent    = $urandom_range(10, 100);
       grp_ready_percent = $urandom_range(5, 100);
@@ -424,6 +464,10 @@ module tb;
     if (!rst_n) begin
       m_axi_arready <= 1'b0;
       m_axi_rvalid  <= 1'b0;
+      pending.delete();
+      beat_in_burst = 0;
+      accepted_outstanding = 0;
+      ar_waiting = 1'b0;
     end else begin
       // The cycle an address first shows, for the drain-order check
       if (m_axi_arvalid && !ar_waiting) ar_rise_time = cycle;
@@ -569,7 +613,8 @@ module tb;
     longint span;
     if (expected_groups.size() != 0) fail($sformatf("%0d groups missing", expected_groups.size()));
     if (pending.size() != 0) fail("bursts still pending");
-    for (int j = 0; j < job_count; j++) begin
+    if (MODE == 4 && resets_seen != 1) fail("reset not applied in mid-traffic");
+    for (int j = first_job; j < job_count; j++) begin
       if (!jobs[j].empty && jobs[j].error_beat < 0 && ar_index[j] != expected_ar[j].size())
         fail($sformatf("job %0d issued %0d of %0d bursts", j, ar_index[j], expected_ar[j].size()));
       if (jobs[j].error_beat >= 0 && !error_seen[j]) fail($sformatf("job %0d error not sent", j));
