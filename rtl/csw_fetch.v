@@ -9,14 +9,14 @@ module csw_fetch #(
     input wire rst_n,
 
     // JOB CONTEXT
-    input  wire                          job_push,
-    input  wire                          job_empty,
-    input  wire [ `CSW_FORMAT_WIDTH-1:0] job_format,
-    input  wire [   `CSW_ADDR_WIDTH-1:0] job_src_base,
-    input  wire [ `CSW_STRIDE_WIDTH-1:0] job_src_stride,
-    input  wire [    `CSW_DIM_WIDTH-1:0] job_width,
-    input  wire [    `CSW_DIM_WIDTH-1:0] job_height,
-    output wire                          job_ready,
+    input  wire                         job_push,
+    input  wire                         job_empty,
+    input  wire [`CSW_FORMAT_WIDTH-1:0] job_format,
+    input  wire [  `CSW_ADDR_WIDTH-1:0] job_src_base,
+    input  wire [`CSW_STRIDE_WIDTH-1:0] job_src_stride,
+    input  wire [   `CSW_DIM_WIDTH-1:0] job_width,
+    input  wire [   `CSW_DIM_WIDTH-1:0] job_height,
+    output wire                         job_ready,
 
     // MEMORY MASTER, READ
     output wire [`CSW_AXI_ID_WIDTH-1:0] m_axi_arid,
@@ -38,14 +38,14 @@ module csw_fetch #(
     output wire                         m_axi_rready,
 
     // PIXEL GROUPS
-    output wire                            grp_valid,
-    input  wire                            grp_ready,
-    output wire                            grp_marker,
-    output wire                            grp_read_error,
+    output wire                              grp_valid,
+    input  wire                              grp_ready,
+    output wire                              grp_marker,
+    output wire                              grp_read_error,
     output wire [LANES*`CSW_PIXEL_WIDTH-1:0] grp_pixels,
-    output wire [               LANES-1:0] grp_lane_valid,
-    output wire [     `CSW_DIM_WIDTH-1:0] grp_row,
-    output wire [     `CSW_DIM_WIDTH-1:0] grp_column
+    output wire [                 LANES-1:0] grp_lane_valid,
+    output wire [        `CSW_DIM_WIDTH-1:0] grp_row,
+    output wire [        `CSW_DIM_WIDTH-1:0] grp_column
 );
 
   localparam BUS_BYTES = AXI_DATA_WIDTH / 8;
@@ -82,14 +82,14 @@ module csw_fetch #(
   localparam [1:0] RESP_OKAY = 2'b00;
 
   // CONTEXT FIFOS
-  wire                          ar_context_push_ready;
-  wire                          ar_context_valid;
-  wire                          ar_context_pop;
-  wire [  AR_CONTEXT_WIDTH-1:0] ar_context;
-  wire                          r_context_push_ready;
-  wire                          r_context_valid;
-  wire                          r_context_pop;
-  wire [   R_CONTEXT_WIDTH-1:0] r_context;
+  wire                               ar_context_push_ready;
+  wire                               ar_context_valid;
+  wire                               ar_context_pop;
+  wire [       AR_CONTEXT_WIDTH-1:0] ar_context;
+  wire                               r_context_push_ready;
+  wire                               r_context_valid;
+  wire                               r_context_pop;
+  wire [        R_CONTEXT_WIDTH-1:0] r_context;
   wire [$clog2(CONTEXT_DEPTH+1)-1:0] ar_context_count;
   wire [$clog2(CONTEXT_DEPTH+1)-1:0] r_context_count;
 
@@ -133,22 +133,22 @@ module csw_fetch #(
   );
 
   // Context fields
-  wire                         ar_context_empty = ar_context[AR_CONTEXT_WIDTH-1];
+  wire ar_context_empty = ar_context[AR_CONTEXT_WIDTH-1];
   wire [`CSW_FORMAT_WIDTH-1:0] ar_context_format =
       ar_context[AR_CONTEXT_WIDTH-2-:`CSW_FORMAT_WIDTH];
   wire [  `CSW_ADDR_WIDTH-1:0] ar_context_base =
       ar_context[2*`CSW_DIM_WIDTH+`CSW_STRIDE_WIDTH+:`CSW_ADDR_WIDTH];
   wire [`CSW_STRIDE_WIDTH-1:0] ar_context_stride = ar_context[2*`CSW_DIM_WIDTH+:`CSW_STRIDE_WIDTH];
-  wire [   `CSW_DIM_WIDTH-1:0] ar_context_width = ar_context[`CSW_DIM_WIDTH+:`CSW_DIM_WIDTH];
-  wire [   `CSW_DIM_WIDTH-1:0] ar_context_height = ar_context[0+:`CSW_DIM_WIDTH];
+  wire [`CSW_DIM_WIDTH-1:0] ar_context_width = ar_context[`CSW_DIM_WIDTH+:`CSW_DIM_WIDTH];
+  wire [`CSW_DIM_WIDTH-1:0] ar_context_height = ar_context[0+:`CSW_DIM_WIDTH];
 
-  wire                         r_context_empty = r_context[R_CONTEXT_WIDTH-1];
+  wire r_context_empty = r_context[R_CONTEXT_WIDTH-1];
   wire [`CSW_FORMAT_WIDTH-1:0] r_context_format = r_context[R_CONTEXT_WIDTH-2-:`CSW_FORMAT_WIDTH];
   wire [   `CSW_DIM_WIDTH-1:0] r_context_width =
       r_context[`CSW_DIM_WIDTH+2*OFFSET_WIDTH+:`CSW_DIM_WIDTH];
-  wire [   `CSW_DIM_WIDTH-1:0] r_context_height = r_context[2*OFFSET_WIDTH+:`CSW_DIM_WIDTH];
-  wire [     OFFSET_WIDTH-1:0] r_context_base_offset = r_context[OFFSET_WIDTH+:OFFSET_WIDTH];
-  wire [     OFFSET_WIDTH-1:0] r_context_stride_offset = r_context[0+:OFFSET_WIDTH];
+  wire [`CSW_DIM_WIDTH-1:0] r_context_height = r_context[2*OFFSET_WIDTH+:`CSW_DIM_WIDTH];
+  wire [OFFSET_WIDTH-1:0] r_context_base_offset = r_context[OFFSET_WIDTH+:OFFSET_WIDTH];
+  wire [OFFSET_WIDTH-1:0] r_context_stride_offset = r_context[0+:OFFSET_WIDTH];
 
   // Last byte of a row, relative to its first
   wire [  ROW_BYTES_WIDTH-1:0] ar_context_row_bytes_m1 =
@@ -159,44 +159,43 @@ module csw_fetch #(
                                              {r_context_width, 1'b0}) - 1'b1;
 
   // SHARED STATE
-  reg  [    OUTSTANDING_WIDTH-1:0] outstanding_reg;  // bursts loaded and not yet ended
-  reg                              hold_reg;  // no bursts while a failed job drains
-  reg  [            SEQ_WIDTH-1:0] ar_seq_reg;
-  reg  [            SEQ_WIDTH-1:0] r_seq_reg;
-  reg  [                      1:0] ar_state_reg;
-  reg  [                      2:0] r_state_reg;
+  reg [OUTSTANDING_WIDTH-1:0] outstanding_reg;  // bursts loaded and not yet ended
+  reg hold_reg;  // no bursts while a failed job drains
+  reg [SEQ_WIDTH-1:0] ar_seq_reg;
+  reg [SEQ_WIDTH-1:0] r_seq_reg;
+  reg [1:0] ar_state_reg;
+  reg [2:0] r_state_reg;
 
-  wire                             r_fire = m_axi_rvalid && m_axi_rready;
-  wire                             r_last_fire = r_fire && m_axi_rlast;
+  wire r_fire = m_axi_rvalid && m_axi_rready;
+  wire r_last_fire = r_fire && m_axi_rlast;
 
   // AR WALKER
-  reg  [                      1:0] ar_state_next;
-  reg  [      `CSW_ADDR_WIDTH-1:0] ar_next_row_reg;
-  reg  [      `CSW_ADDR_WIDTH-1:0] ar_next_row_next;
-  reg  [    `CSW_STRIDE_WIDTH-1:0] ar_stride_reg;
-  reg  [    `CSW_STRIDE_WIDTH-1:0] ar_stride_next;
-  reg  [      ROW_BYTES_WIDTH-1:0] ar_row_bytes_m1_reg;
-  reg  [      ROW_BYTES_WIDTH-1:0] ar_row_bytes_m1_next;
-  reg  [       `CSW_DIM_WIDTH-1:0] ar_rows_left_reg;
-  reg  [       `CSW_DIM_WIDTH-1:0] ar_rows_left_next;
-  reg  [      BEAT_ADDR_WIDTH-1:0] ar_beat_reg;
-  reg  [      BEAT_ADDR_WIDTH-1:0] ar_beat_next;
-  reg  [      ROW_BEATS_WIDTH-1:0] ar_beats_left_reg;
-  reg  [      ROW_BEATS_WIDTH-1:0] ar_beats_left_next;
-  reg  [            SEQ_WIDTH-1:0] ar_seq_next;
+  reg [1:0] ar_state_next;
+  reg [`CSW_ADDR_WIDTH-1:0] ar_next_row_reg;
+  reg [`CSW_ADDR_WIDTH-1:0] ar_next_row_next;
+  reg [`CSW_STRIDE_WIDTH-1:0] ar_stride_reg;
+  reg [`CSW_STRIDE_WIDTH-1:0] ar_stride_next;
+  reg [ROW_BYTES_WIDTH-1:0] ar_row_bytes_m1_reg;
+  reg [ROW_BYTES_WIDTH-1:0] ar_row_bytes_m1_next;
+  reg [`CSW_DIM_WIDTH-1:0] ar_rows_left_reg;
+  reg [`CSW_DIM_WIDTH-1:0] ar_rows_left_next;
+  reg [BEAT_ADDR_WIDTH-1:0] ar_beat_reg;
+  reg [BEAT_ADDR_WIDTH-1:0] ar_beat_next;
+  reg [ROW_BEATS_WIDTH-1:0] ar_beats_left_reg;
+  reg [ROW_BEATS_WIDTH-1:0] ar_beats_left_next;
+  reg [SEQ_WIDTH-1:0] ar_seq_next;
 
-  reg                              arvalid_reg;
-  reg                              arvalid_next;
-  reg  [      `CSW_ADDR_WIDTH-1:0] araddr_reg;
-  reg  [      `CSW_ADDR_WIDTH-1:0] araddr_next;
-  reg  [                      7:0] arlen_reg;
-  reg  [                      7:0] arlen_next;
+  reg arvalid_reg;
+  reg arvalid_next;
+  reg [`CSW_ADDR_WIDTH-1:0] araddr_reg;
+  reg [`CSW_ADDR_WIDTH-1:0] araddr_next;
+  reg [7:0] arlen_reg;
+  reg [7:0] arlen_next;
 
-  wire                             ar_abandon = (r_state_reg == R_DRAIN_COUNT);
-  wire                             ar_slot_free = !arvalid_reg || m_axi_arready;
-  wire                             ar_budget = (outstanding_reg < `CSW_MAX_READ_BURSTS);
-  wire                             ar_load =
-      (ar_state_reg == AR_RUN) && ar_slot_free && ar_budget && !hold_reg;
+  wire ar_abandon = (r_state_reg == R_DRAIN_COUNT);
+  wire ar_slot_free = !arvalid_reg || m_axi_arready;
+  wire ar_budget = (outstanding_reg < `CSW_MAX_READ_BURSTS);
+  wire ar_load = (ar_state_reg == AR_RUN) && ar_slot_free && ar_budget && !hold_reg;
 
   // Next row, prepared one row ahead
   wire [      ROW_BYTES_WIDTH-1:0] ar_row_end =
@@ -267,7 +266,7 @@ module csw_fetch #(
             ar_beats_left_next = ar_row_beats;
             ar_next_row_next   = ar_row_after;
           end else begin
-            ar_beat_next       = {ar_block_after, {BOUNDARY_WIDTH{1'b0}}};
+            ar_beat_next = {ar_block_after, {BOUNDARY_WIDTH{1'b0}}};
             ar_beats_left_next = ar_beats_left_reg -
                 {{(ROW_BEATS_WIDTH - BURST_WIDTH) {1'b0}}, ar_burst_beats};
           end
@@ -325,41 +324,40 @@ module csw_fetch #(
   end
 
   // R WALKER
-  reg  [                2:0] r_state_next;
-  reg  [                1:0] r_format_reg;
-  reg  [                1:0] r_format_next;
-  reg  [ `CSW_DIM_WIDTH-1:0] r_width_reg;
-  reg  [ `CSW_DIM_WIDTH-1:0] r_width_next;
-  reg  [ `CSW_DIM_WIDTH-1:0] r_rows_left_reg;
-  reg  [ `CSW_DIM_WIDTH-1:0] r_rows_left_next;
-  reg  [ROW_BYTES_WIDTH-1:0] r_row_bytes_m1_reg;
-  reg  [ROW_BYTES_WIDTH-1:0] r_row_bytes_m1_next;
-  reg  [   OFFSET_WIDTH-1:0] r_next_offset_reg;
-  reg  [   OFFSET_WIDTH-1:0] r_next_offset_next;
-  reg  [   OFFSET_WIDTH-1:0] r_stride_offset_reg;
-  reg  [   OFFSET_WIDTH-1:0] r_stride_offset_next;
-  reg  [   OFFSET_WIDTH-1:0] r_offset_reg;
-  reg  [   OFFSET_WIDTH-1:0] r_offset_next;
-  reg  [ROW_BEATS_WIDTH-1:0] r_beats_left_reg;
-  reg  [ROW_BEATS_WIDTH-1:0] r_beats_left_next;
-  reg                        r_row_first_reg;
-  reg                        r_row_first_next;
-  reg  [      SEQ_WIDTH-1:0] r_seq_next;
-  reg                        hold_next;
+  reg [2:0] r_state_next;
+  reg [1:0] r_format_reg;
+  reg [1:0] r_format_next;
+  reg [`CSW_DIM_WIDTH-1:0] r_width_reg;
+  reg [`CSW_DIM_WIDTH-1:0] r_width_next;
+  reg [`CSW_DIM_WIDTH-1:0] r_rows_left_reg;
+  reg [`CSW_DIM_WIDTH-1:0] r_rows_left_next;
+  reg [ROW_BYTES_WIDTH-1:0] r_row_bytes_m1_reg;
+  reg [ROW_BYTES_WIDTH-1:0] r_row_bytes_m1_next;
+  reg [OFFSET_WIDTH-1:0] r_next_offset_reg;
+  reg [OFFSET_WIDTH-1:0] r_next_offset_next;
+  reg [OFFSET_WIDTH-1:0] r_stride_offset_reg;
+  reg [OFFSET_WIDTH-1:0] r_stride_offset_next;
+  reg [OFFSET_WIDTH-1:0] r_offset_reg;
+  reg [OFFSET_WIDTH-1:0] r_offset_next;
+  reg [ROW_BEATS_WIDTH-1:0] r_beats_left_reg;
+  reg [ROW_BEATS_WIDTH-1:0] r_beats_left_next;
+  reg r_row_first_reg;
+  reg r_row_first_next;
+  reg [SEQ_WIDTH-1:0] r_seq_next;
+  reg hold_next;
 
-  wire                       align_ready;
-  wire                       ar_same_job = (ar_state_reg != AR_IDLE) && (ar_seq_reg == r_seq_reg);
-  wire                       r_error = (m_axi_rresp != RESP_OKAY);
-  wire                       r_row_last = (r_beats_left_reg == {{(ROW_BEATS_WIDTH - 1) {1'b0}}, 1'b1});
-  wire                       r_job_last =
-      r_row_last && (r_rows_left_reg == {{(`CSW_DIM_WIDTH - 1) {1'b0}}, 1'b1});
+  wire align_ready;
+  wire ar_same_job = (ar_state_reg != AR_IDLE) && (ar_seq_reg == r_seq_reg);
+  wire r_error = (m_axi_rresp != RESP_OKAY);
+  wire r_row_last = (r_beats_left_reg == {{(ROW_BEATS_WIDTH - 1) {1'b0}}, 1'b1});
+  wire r_job_last = r_row_last && (r_rows_left_reg == {{(`CSW_DIM_WIDTH - 1) {1'b0}}, 1'b1});
 
   wire [ROW_BYTES_WIDTH-1:0] r_row_end =
       {{(ROW_BYTES_WIDTH - OFFSET_WIDTH) {1'b0}}, r_next_offset_reg} + r_row_bytes_m1_reg;
   wire [ROW_BEATS_WIDTH-1:0] r_row_beats =
       {{OFFSET_WIDTH{1'b0}}, r_row_end[ROW_BYTES_WIDTH-1:OFFSET_WIDTH]} + 1'b1;
 
-  wire                       r_walking = (r_state_reg == R_RUN) || (r_state_reg == R_DRAIN_WALK);
+  wire r_walking = (r_state_reg == R_RUN) || (r_state_reg == R_DRAIN_WALK);
 
   always @* begin
     r_state_next         = r_state_reg;

@@ -9,15 +9,15 @@ module csw_fetch_align #(
     input wire rst_n,
 
     // BEATS AND TOKENS
-    input  wire                                     in_valid,
-    output wire                                     in_ready,
-    input  wire [                              1:0] in_kind,
-    input  wire                                     in_row_first,
+    input  wire                                in_valid,
+    output wire                                in_ready,
+    input  wire [                         1:0] in_kind,
+    input  wire                                in_row_first,
     input  wire [$clog2(AXI_DATA_WIDTH/8)-1:0] in_offset,
-    input  wire                                     in_job_last,
-    input  wire [          `CSW_FORMAT_WIDTH-1:0] in_format,
-    input  wire [             `CSW_DIM_WIDTH-1:0] in_width,
-    input  wire [               AXI_DATA_WIDTH-1:0] in_data,
+    input  wire                                in_job_last,
+    input  wire [       `CSW_FORMAT_WIDTH-1:0] in_format,
+    input  wire [          `CSW_DIM_WIDTH-1:0] in_width,
+    input  wire [          AXI_DATA_WIDTH-1:0] in_data,
 
     // PIXEL GROUPS
     output wire                              grp_valid,
@@ -45,83 +45,82 @@ module csw_fetch_align #(
   localparam [OFFSET_WIDTH-1:0] HALF_BUS_OFFSET = HALF_BUS_BYTES[OFFSET_WIDTH-1:0];
 
   // WINDOW
-  reg                           w0_valid_reg;
-  reg  [                   1:0] w0_kind_reg;
-  reg                           w0_job_last_reg;
-  reg  [ `CSW_FORMAT_WIDTH-1:0] w0_format_reg;
-  reg  [    AXI_DATA_WIDTH-1:0] w0_data_reg;
-  reg                           w1_valid_reg;
-  reg  [                   1:0] w1_kind_reg;
-  reg                           w1_row_first_reg;
-  reg  [      OFFSET_WIDTH-1:0] w1_offset_reg;
-  reg                           w1_job_last_reg;
-  reg  [ `CSW_FORMAT_WIDTH-1:0] w1_format_reg;
-  reg  [    `CSW_DIM_WIDTH-1:0] w1_width_reg;
-  reg  [    AXI_DATA_WIDTH-1:0] w1_data_reg;
+  reg w0_valid_reg;
+  reg [1:0] w0_kind_reg;
+  reg w0_job_last_reg;
+  reg [`CSW_FORMAT_WIDTH-1:0] w0_format_reg;
+  reg [AXI_DATA_WIDTH-1:0] w0_data_reg;
+  reg w1_valid_reg;
+  reg [1:0] w1_kind_reg;
+  reg w1_row_first_reg;
+  reg [OFFSET_WIDTH-1:0] w1_offset_reg;
+  reg w1_job_last_reg;
+  reg [`CSW_FORMAT_WIDTH-1:0] w1_format_reg;
+  reg [`CSW_DIM_WIDTH-1:0] w1_width_reg;
+  reg [AXI_DATA_WIDTH-1:0] w1_data_reg;
 
   // ROW POSITION
-  reg  [      OFFSET_WIDTH-1:0] ptr_reg;  // next byte of the row in w0
-  reg  [    `CSW_DIM_WIDTH-1:0] pixels_left_reg;  // pixels of the row from ptr on
-  reg  [    `CSW_DIM_WIDTH-1:0] row_reg;
-  reg  [    `CSW_DIM_WIDTH-1:0] column_reg;
-  reg                           marker_pending_reg;
+  reg [OFFSET_WIDTH-1:0] ptr_reg;  // next byte of the row in w0
+  reg [`CSW_DIM_WIDTH-1:0] pixels_left_reg;  // pixels of the row from ptr on
+  reg [`CSW_DIM_WIDTH-1:0] row_reg;
+  reg [`CSW_DIM_WIDTH-1:0] column_reg;
+  reg marker_pending_reg;
 
   // OUTPUT REGISTER
-  reg                           grp_valid_reg;
-  reg                           grp_marker_reg;
-  reg                           grp_read_error_reg;
+  reg grp_valid_reg;
+  reg grp_marker_reg;
+  reg grp_read_error_reg;
   reg [LANES*`CSW_PIXEL_WIDTH-1:0] grp_pixels_reg;
-  reg  [             LANES-1:0] grp_lane_valid_reg;
-  reg  [    `CSW_DIM_WIDTH-1:0] grp_row_reg;
-  reg  [    `CSW_DIM_WIDTH-1:0] grp_column_reg;
+  reg [LANES-1:0] grp_lane_valid_reg;
+  reg [`CSW_DIM_WIDTH-1:0] grp_row_reg;
+  reg [`CSW_DIM_WIDTH-1:0] grp_column_reg;
 
-  wire                          out_free = !grp_valid_reg || grp_ready;
+  wire out_free = !grp_valid_reg || grp_ready;
 
   // GROUP AT PTR
-  wire                          wide = (w0_format_reg != `CSW_FORMAT_8);
-  wire                          row_last = (pixels_left_reg <= LANES_DIM);
-  wire [  LANE_COUNT_WIDTH-1:0] row_last_lanes = pixels_left_reg[LANE_COUNT_WIDTH-1:0];
+  wire wide = (w0_format_reg != `CSW_FORMAT_8);
+  wire row_last = (pixels_left_reg <= LANES_DIM);
+  wire [LANE_COUNT_WIDTH-1:0] row_last_lanes = pixels_left_reg[LANE_COUNT_WIDTH-1:0];
   wire [    POSITION_WIDTH-1:0] group_pixels =
       row_last ? {{(POSITION_WIDTH - LANE_COUNT_WIDTH) {1'b0}}, row_last_lanes} :
                  LANES[POSITION_WIDTH-1:0];
   wire [    POSITION_WIDTH-1:0] group_bytes = wide ? {group_pixels[POSITION_WIDTH-2:0], 1'b0} :
       group_pixels;
-  wire [    POSITION_WIDTH-1:0] group_end = {1'b0, ptr_reg} + group_bytes;
-  wire                          spans = (group_end > BUS_BYTES_POSITION);
-  wire                          w0_data = w0_valid_reg && (w0_kind_reg == KIND_DATA);
-  wire                          w1_data = w1_valid_reg && (w1_kind_reg == KIND_DATA);
-  wire                          w1_error = w1_valid_reg && (w1_kind_reg == KIND_ERROR);
+  wire [POSITION_WIDTH-1:0] group_end = {1'b0, ptr_reg} + group_bytes;
+  wire spans = (group_end > BUS_BYTES_POSITION);
+  wire w0_data = w0_valid_reg && (w0_kind_reg == KIND_DATA);
+  wire w1_data = w1_valid_reg && (w1_kind_reg == KIND_DATA);
+  wire w1_error = w1_valid_reg && (w1_kind_reg == KIND_ERROR);
 
   // Emission choice, oldest first
-  wire                          take_pending = marker_pending_reg;
-  wire                          take_token = !marker_pending_reg && w0_valid_reg && !w0_data;
-  wire                          take_whole = !marker_pending_reg && w0_data && (!spans || w1_data);
-  wire                          take_partial = !marker_pending_reg && w0_data && spans && w1_error;
-  wire                          take_group = take_whole || take_partial;
-  wire                          emit = out_free && (take_pending || take_token || take_group);
-  wire                          emit_whole = emit && take_whole;
-  wire                          job_end = row_last && (spans ? w1_job_last_reg : w0_job_last_reg);
+  wire take_pending = marker_pending_reg;
+  wire take_token = !marker_pending_reg && w0_valid_reg && !w0_data;
+  wire take_whole = !marker_pending_reg && w0_data && (!spans || w1_data);
+  wire take_partial = !marker_pending_reg && w0_data && spans && w1_error;
+  wire take_group = take_whole || take_partial;
+  wire emit = out_free && (take_pending || take_token || take_group);
+  wire emit_whole = emit && take_whole;
+  wire job_end = row_last && (spans ? w1_job_last_reg : w0_job_last_reg);
 
   // Window use by this cycle's emission
   wire                          w0_consumed = emit && (take_token || take_partial ||
       (take_whole && (spans || row_last || (group_end == BUS_BYTES_POSITION))));
-  wire                          w1_consumed = emit_whole && spans && row_last;
-  wire                          w1_moves = w0_consumed && !w1_consumed && w1_valid_reg;
-  wire                          w0_valid_after = (w0_valid_reg && !w0_consumed) || w1_moves;
-  wire                          w1_valid_after = w1_valid_reg && !w0_consumed;
+  wire w1_consumed = emit_whole && spans && row_last;
+  wire w1_moves = w0_consumed && !w1_consumed && w1_valid_reg;
+  wire w0_valid_after = (w0_valid_reg && !w0_consumed) || w1_moves;
+  wire w1_valid_after = w1_valid_reg && !w0_consumed;
   wire [      OFFSET_WIDTH-1:0] ptr_moved =
       w1_row_first_reg ? w1_offset_reg : group_end[OFFSET_WIDTH-1:0];
   wire [      OFFSET_WIDTH-1:0] ptr_after =
       w1_moves ? ptr_moved : emit_whole ? group_end[OFFSET_WIDTH-1:0] : ptr_reg;
-  wire [                   1:0] w0_kind_after = w1_moves ? w1_kind_reg : w0_kind_reg;
-  wire [ `CSW_FORMAT_WIDTH-1:0] w0_format_after = w1_moves ? w1_format_reg : w0_format_reg;
+  wire [1:0] w0_kind_after = w1_moves ? w1_kind_reg : w0_kind_reg;
+  wire [`CSW_FORMAT_WIDTH-1:0] w0_format_after = w1_moves ? w1_format_reg : w0_format_reg;
 
   // A new beat is taken only while no whole group waits behind the one
   // leaving now, which keeps the data held here to one group beyond the
   // output register and still gives one group a cycle.
-  wire                          wide_after = (w0_format_after != `CSW_FORMAT_8);
-  wire [      OFFSET_WIDTH-1:0] whole_limit =
-      wide_after ? {OFFSET_WIDTH{1'b0}} : HALF_BUS_OFFSET;
+  wire wide_after = (w0_format_after != `CSW_FORMAT_8);
+  wire [OFFSET_WIDTH-1:0] whole_limit = wide_after ? {OFFSET_WIDTH{1'b0}} : HALF_BUS_OFFSET;
   wire                          w0_whole_after = w0_valid_after && (w0_kind_after == KIND_DATA) &&
       (ptr_after <= whole_limit);
   assign in_ready = !w1_valid_after && !w0_whole_after;
@@ -214,8 +213,7 @@ module csw_fetch_align #(
   always @* begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (wide) begin
-        group_data[lane*`CSW_PIXEL_WIDTH+:`CSW_PIXEL_WIDTH] =
-            rotated[lane*16+:16] & pixel_mask;
+        group_data[lane*`CSW_PIXEL_WIDTH+:`CSW_PIXEL_WIDTH] = rotated[lane*16+:16] & pixel_mask;
       end else begin
         group_data[lane*`CSW_PIXEL_WIDTH+:`CSW_PIXEL_WIDTH] = {8'h00, rotated[lane*8+:8]};
       end
@@ -227,7 +225,7 @@ module csw_fetch_align #(
   wire [POSITION_WIDTH-1:0] partial_pixels = wide ? {1'b0, w0_bytes_left[POSITION_WIDTH-1:1]} :
       w0_bytes_left;
   wire [POSITION_WIDTH-1:0] lane_count = take_partial ? partial_pixels : group_pixels;
-  wire [         LANES-1:0] lane_ones = ~({LANES{1'b1}} << lane_count);
+  wire [LANES-1:0] lane_ones = ~({LANES{1'b1}} << lane_count);
 
   // OUTPUT REGISTER
   always @(posedge clk) begin
