@@ -481,7 +481,9 @@ module csw_out #(
     end
   end
 
-  assign rd_valid        = request_valid_reg;
+  // Strobes to the other units are gated with the reset, so that none is seen
+  // in the first cycle of a reset.
+  assign rd_valid        = request_valid_reg && rst_n;
   assign rd_set          = tag_set_reg[0];
   assign rd_side         = request_side_reg;
   assign rd_bin          = request_bin_reg;
@@ -489,7 +491,7 @@ module csw_out #(
   // SET RELEASE
   assign release_fire    = tag_release_reg[LATENCY];
   assign release_context = tag_context_reg[LATENCY];
-  assign set_release     = release_fire;
+  assign set_release     = release_fire && rst_n;
   assign set_release_id  = tag_set_reg[LATENCY];
 
   // COMBINE
@@ -706,7 +708,7 @@ module csw_out #(
     end
   end
 
-  assign retire_valid       = retire_valid_reg;
+  assign retire_valid       = retire_valid_reg && rst_n;
   assign retire_read_error  = retire_read_error_reg;
   assign retire_write_error = retire_write_error_reg;
   assign retire_overflow    = retire_overflow_reg;

@@ -155,7 +155,10 @@ module csw_out_write #(
   assign m_axi_awcache = `CSW_AXI_CACHE;
   assign m_axi_awprot  = 3'b000;
   assign m_axi_awqos   = 4'b0000;
-  assign m_axi_awvalid = awvalid_reg;
+  assign m_axi_awvalid = awvalid_reg && rst_n;
+
+  // The AXI valid and ready outputs are gated with the reset, so that they are
+  // low from the first cycle of a reset and not only after its first edge.
 
   // BURSTS TO THE DATA CHANNEL
   // A burst enters both queues when it is loaded into the address register,
@@ -184,7 +187,7 @@ module csw_out_write #(
   wire       wlast = (beat_index_reg == burst_head_len);
   wire       w_fire = m_axi_wvalid && m_axi_wready;
 
-  assign m_axi_wvalid = beat_valid && burst_valid;
+  assign m_axi_wvalid = beat_valid && burst_valid && rst_n;
   assign m_axi_wdata  = beat_data;
   assign m_axi_wlast  = wlast;
   assign beat_ready   = burst_valid && m_axi_wready;
@@ -228,7 +231,7 @@ module csw_out_write #(
       .count(response_level)
   );
 
-  assign m_axi_bready = done_push_ready;
+  assign m_axi_bready = done_push_ready && rst_n;
 
   always @(posedge clk) begin
     if (!rst_n) begin

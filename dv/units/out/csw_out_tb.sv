@@ -5,7 +5,8 @@ module tb;
 
   parameter AXI_DATA_WIDTH = 256;
   parameter SHARED_BINS = 4096;
-  // 0 mixed random jobs, 1 spectral sweep of every N, 2 empty jobs, 3 completion latency
+  // 0 mixed random jobs, 1 spectral sweep of every N, 2 empty jobs, 3 completion latency,
+  // 4 reset in traffic
   parameter SCENARIO = 0;
   parameter JOBS = 60;
 
@@ -208,6 +209,11 @@ module tb;
   // JOB STREAM
   csw_out_job jobs[$];
   longint next_dst;
+  // After a reset in traffic the jobs before restart_first are abandoned.
+  int restart_first;
+  int restart_job;
+  int restart_burst;
+  int first_burst[$];
 
   function automatic longint random_bin(input bit spectral);
     int pick;
@@ -317,6 +323,11 @@ module tb;
         void'(new_job(1'b0, 1'b0, 0, 1, 256, 1'b0));
         void'(new_job(1'b0, 1'b1, 64, 8, 0, 1'b0));
       end
+      4: begin
+        for (int index = 0; index < 12; index++) random_job(1'b1);
+        restart_first = jobs.size();
+        for (int index = 0; index < 20; index++) random_job(1'b1);
+      end
       default: begin
         for (int index = 0; index < JOBS; index++) random_job(1'b1);
       end
@@ -337,6 +348,7 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       job_push <= 1'b0;
+      dispatched = restart_job;
     end else begin
       job_push <= 1'b0;
       if (dispatched < jobs.size() && job_ready && !job_push && set_free[dispatched%2] &&
@@ -376,6 +388,14 @@ module tb;
       rd_data_valid <= 1'b0;
       read_due.delete();
       read_data.delete();
+      release_order = restart_job;
+      for (int set = 0; set < 2; set++) begin
+        set_free[set] = 1'b1;
+        set_loaded[set] = 1'b0;
+        for (int bin = 0; bin < SHARED_BINS; bin++) bin_store[set][bin] = 0;
+        side_bins[set][0] = 0;
+        side_bins[set][1] = 0;
+      end
     end else begin
       // drain a set some time after its job was dispatched
       for (int set = 0; set < 2; set++) begin
@@ -469,6 +489,7 @@ module tb;
       int beats;
       int length;
       int burst;
+      first_burst.push_back(burst_address.size());
       if (jobs[index].empty) continue;
       for (int word = 0; word < jobs[index].words.size(); word++) begin
         expected_word[jobs[index].dst_base+8*word] = jobs[index].words[word];
@@ -498,6 +519,12 @@ module tb;
       m_axi_bvalid <= 1'b0;
       m_axi_bid <= '0;
       m_axi_bresp <= 2'b00;
+      aw_count = restart_burst;
+      w_burst = restart_burst;
+      b_count = restart_burst;
+      w_beat = 0;
+      response_due.delete();
+      stall_left = 0;
     end else begin
       // address channel
       if (m_axi_awvalid && m_axi_awready) begin
@@ -603,6 +630,14 @@ module tb;
   longint latency_spectral;
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      retire_order = restart_job;
+      last_retire_cycle = cycle;
+      if (m_axi_awvalid || m_axi_wvalid || m_axi_bready || rd_valid || set_release || retire_valid)
+        fail($sformatf("in reset: awvalid %0d wvalid %0d bready %0d rd_valid %0d release %0d retire %0d",
+                       m_axi_awvalid, m_axi_wvalid, m_axi_bready, rd_valid, set_release,
+                       retire_valid));
+    end
     if (rst_n && retire_valid) begin
       if (retire_order >= dispatched) begin
         fail("retirement without a job");
@@ -675,8 +710,21 @@ module tb;
       side_bins[set][0] = 0;
       side_bins[set][1] = 0;
     end
+    restart_job = 0;
+    restart_burst = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+    if (SCENARIO == 4) begin
+      while (dispatched < 5 || aw_count == 0) @(posedge clk);
+      repeat ($urandom_range(0, 60)) @(posedge clk);
+      $display("reset at cycle %0d with %0d jobs dispatched and %0d retired", cycle, dispatched,
+               retire_order);
+      restart_job = restart_first;
+      restart_burst = first_burst[restart_first];
+      rst_n <= 1'b0;
+      repeat ($urandom_range(2, 8)) @(posedge clk);
+      rst_n <= 1'b1;
+    end
     while (retire_order < jobs.size() && cycle < WATCHDOG_CYCLES) @(posedge clk);
     repeat (50) @(posedge clk);
     if (cycle >= WATCHDOG_CYCLES) fail($sformatf("watchdog: %0d of %0d jobs retired", retire_order,
