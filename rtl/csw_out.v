@@ -9,26 +9,26 @@ module csw_out #(
     input wire rst_n,
 
     // JOB CONTEXT
-    input  wire                         job_push,
-    input  wire                         job_empty,
-    input  wire                         job_mode,
-    input  wire [   `CSW_DIM_WIDTH-1:0] job_width,
-    input  wire [ `CSW_PAIRS_WIDTH-1:0] job_pairs,
-    input  wire [ `CSW_COUNT_WIDTH-1:0] job_value_bins,
-    input  wire [  `CSW_ADDR_WIDTH-1:0] job_dst_base,
-    output wire                         job_ready,
+    input  wire                        job_push,
+    input  wire                        job_empty,
+    input  wire                        job_mode,
+    input  wire [  `CSW_DIM_WIDTH-1:0] job_width,
+    input  wire [`CSW_PAIRS_WIDTH-1:0] job_pairs,
+    input  wire [`CSW_COUNT_WIDTH-1:0] job_value_bins,
+    input  wire [ `CSW_ADDR_WIDTH-1:0] job_dst_base,
+    output wire                        job_ready,
 
     // SET STATE AND READOUT
-    input  wire [                             1:0] set_drained,
-    input  wire [                             1:0] set_overflow,
-    input  wire [                             1:0] set_read_error,
-    output wire                                    set_release,
-    output wire                                    set_release_id,
-    output wire                                    rd_valid,
-    output wire                                    rd_set,
-    output wire                                    rd_side,
-    output wire [          $clog2(SHARED_BINS)-1:0] rd_bin,
-    input  wire                                    rd_data_valid,
+    input  wire [                                 1:0] set_drained,
+    input  wire [                                 1:0] set_overflow,
+    input  wire [                                 1:0] set_read_error,
+    output wire                                        set_release,
+    output wire                                        set_release_id,
+    output wire                                        rd_valid,
+    output wire                                        rd_set,
+    output wire                                        rd_side,
+    output wire [             $clog2(SHARED_BINS)-1:0] rd_bin,
+    input  wire                                        rd_data_valid,
     input  wire [AXI_DATA_WIDTH/64*`CSW_BIN_WIDTH-1:0] rd_data,
 
     // AXI WRITE
@@ -94,25 +94,25 @@ module csw_out #(
   localparam [2:0] STATE_FLUSH = 3'd6;
 
   // JOB CONTEXT
-  reg                             context_empty                [0:CONTEXT_DEPTH-1];
-  reg                             context_mode                 [0:CONTEXT_DEPTH-1];
-  reg     [       HALF_WIDTH-1:0] context_half                 [0:CONTEXT_DEPTH-1];
-  reg     [ `CSW_PAIRS_WIDTH-1:0] context_pairs                [0:CONTEXT_DEPTH-1];
-  reg     [      COUNT_WIDTH-1:0] context_value_bins           [0:CONTEXT_DEPTH-1];
-  reg     [       ADDR_WIDTH-1:0] context_dst_base             [0:CONTEXT_DEPTH-1];
-  reg     [    CONTEXT_DEPTH-1:0] context_released_reg;
-  reg                             context_read_error           [0:CONTEXT_DEPTH-1];
-  reg                             context_overflow             [0:CONTEXT_DEPTH-1];
-  reg     [CONTEXT_POINTER_WIDTH-1:0] tail_reg;
-  reg     [CONTEXT_POINTER_WIDTH-1:0] sequence_reg;
-  reg     [CONTEXT_POINTER_WIDTH-1:0] head_reg;
-  reg     [CONTEXT_POINTER_WIDTH:0] context_count_reg;  // dispatched, not retired
-  reg     [CONTEXT_POINTER_WIDTH:0] pending_count_reg;  // dispatched, not started
+  reg context_empty[0:CONTEXT_DEPTH-1];
+  reg context_mode[0:CONTEXT_DEPTH-1];
+  reg [HALF_WIDTH-1:0] context_half[0:CONTEXT_DEPTH-1];
+  reg [`CSW_PAIRS_WIDTH-1:0] context_pairs[0:CONTEXT_DEPTH-1];
+  reg [COUNT_WIDTH-1:0] context_value_bins[0:CONTEXT_DEPTH-1];
+  reg [ADDR_WIDTH-1:0] context_dst_base[0:CONTEXT_DEPTH-1];
+  reg [CONTEXT_DEPTH-1:0] context_released_reg;
+  reg context_read_error[0:CONTEXT_DEPTH-1];
+  reg context_overflow[0:CONTEXT_DEPTH-1];
+  reg [CONTEXT_POINTER_WIDTH-1:0] tail_reg;
+  reg [CONTEXT_POINTER_WIDTH-1:0] sequence_reg;
+  reg [CONTEXT_POINTER_WIDTH-1:0] head_reg;
+  reg [CONTEXT_POINTER_WIDTH:0] context_count_reg;  // dispatched, not retired
+  reg [CONTEXT_POINTER_WIDTH:0] pending_count_reg;  // dispatched, not started
 
-  wire                            job_start;
-  wire                            retire_fire;
-  wire                            release_fire;
-  wire    [CONTEXT_POINTER_WIDTH-1:0] release_context;
+  wire job_start;
+  wire retire_fire;
+  wire release_fire;
+  wire [CONTEXT_POINTER_WIDTH-1:0] release_context;
 
   assign job_ready = (context_count_reg != CONTEXT_DEPTH[CONTEXT_POINTER_WIDTH:0]);
 
@@ -175,38 +175,37 @@ module csw_out #(
   end
 
   // SEQUENCER
-  reg     [                2:0] state_reg;
-  reg     [                2:0] state_next;
-  reg                           set_reg;
-  reg     [ CONTEXT_POINTER_WIDTH-1:0] job_context_reg;
-  reg                           job_empty_reg;
-  reg                           job_mode_reg;
-  reg     [       HALF_WIDTH-1:0] job_half_reg;
-  reg     [ `CSW_PAIRS_WIDTH-1:0] job_pairs_reg;
-  reg     [      COUNT_WIDTH-1:0] job_value_bins_reg;
-  reg     [       ADDR_WIDTH-1:0] job_dst_base_reg;
-  reg     [      COUNT_WIDTH-1:0] bin_reg;
-  reg     [      COUNT_WIDTH-1:0] remaining_reg;
-  reg     [      PHASE_WIDTH-1:0] phase_reg;
-  reg     [                  3:0] pair_reg;
-  reg     [                  3:0] pairs_done_reg       [0:COMBINE_LATENCY-1];
-  reg     [                  4:0] spectrum_left_reg;
-  reg     [SPECTRUM_GROUP_WIDTH-1:0] spectrum_group_reg;
+  reg [2:0] state_reg;
+  reg [2:0] state_next;
+  reg set_reg;
+  reg [CONTEXT_POINTER_WIDTH-1:0] job_context_reg;
+  reg job_empty_reg;
+  reg job_mode_reg;
+  reg [HALF_WIDTH-1:0] job_half_reg;
+  reg [`CSW_PAIRS_WIDTH-1:0] job_pairs_reg;
+  reg [COUNT_WIDTH-1:0] job_value_bins_reg;
+  reg [ADDR_WIDTH-1:0] job_dst_base_reg;
+  reg [COUNT_WIDTH-1:0] bin_reg;
+  reg [COUNT_WIDTH-1:0] remaining_reg;
+  reg [PHASE_WIDTH-1:0] phase_reg;
+  reg [3:0] pair_reg;
+  reg [3:0] pairs_done_reg[0:COMBINE_LATENCY-1];
+  reg [4:0] spectrum_left_reg;
+  reg [SPECTRUM_GROUP_WIDTH-1:0] spectrum_group_reg;
 
   // total output words and beats of the job
   wire    [      COUNT_WIDTH-1:0] tail_words = job_mode_reg ? {{(COUNT_WIDTH - 5) {1'b0}}, job_pairs_reg, 1'b0} :
       {{(COUNT_WIDTH - 2) {1'b0}}, 2'd2};
-  wire    [      COUNT_WIDTH-1:0] total_words = job_value_bins_reg + tail_words;
+  wire [COUNT_WIDTH-1:0] total_words = job_value_bins_reg + tail_words;
   wire    [      COUNT_WIDTH-1:0] total_beats = (total_words + (WORDS_PER_BEAT[COUNT_WIDTH-1:0] - 1'b1)) >>
       WORD_SHIFT;
 
-  wire                          writer_job_ready;
-  wire                          writer_job_valid = (state_reg == STATE_DRAIN) && set_drained[set_reg] &&
-      !job_empty_reg;
-  wire                          credit_ok;
-  wire                          last_read = (remaining_reg <= WORDS_PER_BEAT[COUNT_WIDTH-1:0]);
-  wire                          last_side = (bin_reg + WORDS_PER_BEAT[COUNT_WIDTH-1:0] >= 2);
-  wire                          last_spectrum = (spectrum_left_reg <= WORDS_PER_BEAT[4:0]);
+  wire writer_job_ready;
+  wire writer_job_valid = (state_reg == STATE_DRAIN) && set_drained[set_reg] && !job_empty_reg;
+  wire credit_ok;
+  wire last_read = (remaining_reg <= WORDS_PER_BEAT[COUNT_WIDTH-1:0]);
+  wire last_side = (bin_reg + WORDS_PER_BEAT[COUNT_WIDTH-1:0] >= 2);
+  wire last_spectrum = (spectrum_left_reg <= WORDS_PER_BEAT[4:0]);
 
   assign job_start = (state_reg == STATE_IDLE) && (pending_count_reg != 0);
 
@@ -215,17 +214,17 @@ module csw_out #(
   // latency. A spectrum group waits for the last pair it carries.
   wire [               4:0] group_last_word = ({{(5 - SPECTRUM_GROUP_WIDTH) {1'b0}}, spectrum_group_reg} <<
       WORD_SHIFT) + (WORDS_PER_BEAT[4:0] - 5'd1);
-  wire [               3:0] group_pairs = group_last_word[4:1] + 4'd1;
-  wire [               3:0] pairs_needed = (group_pairs > job_pairs_reg) ? job_pairs_reg : group_pairs;
-  wire                      spectrum_ready = (pairs_done_reg[COMBINE_LATENCY-1] >= pairs_needed);
+  wire [3:0] group_pairs = group_last_word[4:1] + 4'd1;
+  wire [3:0] pairs_needed = (group_pairs > job_pairs_reg) ? job_pairs_reg : group_pairs;
+  wire spectrum_ready = (pairs_done_reg[COMBINE_LATENCY-1] >= pairs_needed);
 
   // issue strobes
-  reg                           issue_read;
-  reg                           issue_side;
-  reg                           issue_spectrum;
-  reg                           issue_flush;
-  reg                           issue_release_only;
-  wire                          issue_group = issue_read || issue_side || issue_spectrum || issue_flush;
+  reg issue_read;
+  reg issue_side;
+  reg issue_spectrum;
+  reg issue_flush;
+  reg issue_release_only;
+  wire issue_group = issue_read || issue_side || issue_spectrum || issue_flush;
 
   always @* begin
     state_next         = state_reg;
@@ -286,16 +285,16 @@ module csw_out #(
 
   // phase of every word of a spectral read, and the phase of the next read
   wire [HALF_WIDTH-1:0] half_minus_one = job_half_reg - 1'b1;
-  reg [PHASE_WIDTH-1:0] word_phase       [0:WORDS_PER_BEAT-1];
+  reg [PHASE_WIDTH-1:0] word_phase[0:WORDS_PER_BEAT-1];
   reg [PHASE_WIDTH-1:0] word_phase_sum;
   reg [WORDS_PER_BEAT-1:0] word_second;
   reg [WORDS_PER_BEAT-1:0] word_valid;
   reg [ROM_INDEX_WIDTH*WORDS_PER_BEAT-1:0] word_rom_index;
-  reg                   first_ends;
-  reg                   second_ends;
+  reg first_ends;
+  reg second_ends;
   reg [PHASE_WIDTH-1:0] phase_step;
   reg [PHASE_WIDTH-1:0] phase_next;
-  reg [            3:0] pair_next;
+  reg [3:0] pair_next;
   integer word;
 
   always @* begin
@@ -304,8 +303,9 @@ module csw_out #(
       word_second[word] = (word_phase_sum >= {1'b0, job_half_reg});
       word_phase[word] = word_second[word] ? word_phase_sum - {1'b0, job_half_reg} : word_phase_sum;
       word_valid[word] = (remaining_reg > word[COUNT_WIDTH-1:0]);
-      word_rom_index[word*ROM_INDEX_WIDTH+:ROM_INDEX_WIDTH] = {half_minus_one[4:0],
-                                                               word_phase[word][4:0]};
+      word_rom_index[word*ROM_INDEX_WIDTH+:ROM_INDEX_WIDTH] = {
+        half_minus_one[4:0], word_phase[word][4:0]
+      };
     end
     first_ends  = 1'b0;
     second_ends = 1'b0;
@@ -370,11 +370,11 @@ module csw_out #(
       job_dst_base_reg   <= context_dst_base[sequence_reg];
     end
     if (state_reg == STATE_DRAIN) begin
-      bin_reg           <= {COUNT_WIDTH{1'b0}};
-      remaining_reg     <= job_value_bins_reg;
-      phase_reg         <= {PHASE_WIDTH{1'b0}};
-      pair_reg          <= 4'd0;
-      spectrum_left_reg <= {job_pairs_reg, 1'b0};
+      bin_reg            <= {COUNT_WIDTH{1'b0}};
+      remaining_reg      <= job_value_bins_reg;
+      phase_reg          <= {PHASE_WIDTH{1'b0}};
+      pair_reg           <= 4'd0;
+      spectrum_left_reg  <= {job_pairs_reg, 1'b0};
       spectrum_group_reg <= {SPECTRUM_GROUP_WIDTH{1'b0}};
     end
     if (issue_read) begin
@@ -394,29 +394,29 @@ module csw_out #(
 
   // REQUEST AND TAG PIPELINE
   // Stage 0 is the readout request. Stage LATENCY meets the readout data.
-  reg                           request_valid_reg;
-  reg                           request_side_reg;
-  reg     [  BIN_INDEX_WIDTH-1:0] request_bin_reg;
-  reg     [       LATENCY:0] tag_group_reg;
-  reg     [       LATENCY:0] tag_release_reg;
-  reg     [       LATENCY:0] tag_combine_reg;
-  reg                           tag_spectrum_reg      [0:LATENCY];
-  reg                           tag_flush_reg         [0:LATENCY];
-  reg     [      GROUP_WIDTH-1:0] tag_words_reg         [0:LATENCY];
-  reg     [SPECTRUM_GROUP_WIDTH-1:0] tag_spectrum_group_reg[0:LATENCY];
-  reg                           tag_set_reg           [0:LATENCY];
-  reg     [CONTEXT_POINTER_WIDTH-1:0] tag_context_reg       [0:LATENCY];
-  reg     [   WORDS_PER_BEAT-1:0] tag_word_valid_reg    [0:LATENCY];
-  reg     [   WORDS_PER_BEAT-1:0] tag_word_second_reg   [0:LATENCY];
-  reg     [ROM_INDEX_WIDTH*WORDS_PER_BEAT-1:0] tag_rom_index_reg[0:LATENCY];
-  reg                           tag_first_ends_reg    [0:LATENCY];
-  reg                           tag_second_ends_reg   [0:LATENCY];
-  reg                           tag_fresh_reg         [0:LATENCY];
-  reg     [                  2:0] tag_pair_reg          [0:LATENCY];
+  reg                                       request_valid_reg;
+  reg                                       request_side_reg;
+  reg  [               BIN_INDEX_WIDTH-1:0] request_bin_reg;
+  reg  [                         LATENCY:0] tag_group_reg;
+  reg  [                         LATENCY:0] tag_release_reg;
+  reg  [                         LATENCY:0] tag_combine_reg;
+  reg                                       tag_spectrum_reg        [0:LATENCY];
+  reg                                       tag_flush_reg           [0:LATENCY];
+  reg  [                   GROUP_WIDTH-1:0] tag_words_reg           [0:LATENCY];
+  reg  [          SPECTRUM_GROUP_WIDTH-1:0] tag_spectrum_group_reg  [0:LATENCY];
+  reg                                       tag_set_reg             [0:LATENCY];
+  reg  [         CONTEXT_POINTER_WIDTH-1:0] tag_context_reg         [0:LATENCY];
+  reg  [                WORDS_PER_BEAT-1:0] tag_word_valid_reg      [0:LATENCY];
+  reg  [                WORDS_PER_BEAT-1:0] tag_word_second_reg     [0:LATENCY];
+  reg  [ROM_INDEX_WIDTH*WORDS_PER_BEAT-1:0] tag_rom_index_reg       [0:LATENCY];
+  reg                                       tag_first_ends_reg      [0:LATENCY];
+  reg                                       tag_second_ends_reg     [0:LATENCY];
+  reg                                       tag_fresh_reg           [0:LATENCY];
+  reg  [                               2:0] tag_pair_reg            [0:LATENCY];
 
   // words of the group: a read takes what is left, a spectrum group likewise
-  wire    [      COUNT_WIDTH-1:0] side_left = 2 - bin_reg;
-  reg     [      GROUP_WIDTH-1:0] issue_words;
+  wire [                   COUNT_WIDTH-1:0] side_left = 2 - bin_reg;
+  reg  [                   GROUP_WIDTH-1:0] issue_words;
 
   always @* begin
     issue_words = {GROUP_WIDTH{1'b0}};
@@ -440,30 +440,31 @@ module csw_out #(
       tag_combine_reg   <= {(LATENCY + 1) {1'b0}};
     end else begin
       request_valid_reg <= issue_read || issue_side;
-      tag_group_reg     <= {tag_group_reg[LATENCY-1:0], issue_group};
-      tag_release_reg   <= {tag_release_reg[LATENCY-1:0],
-                            issue_release_only || (issue_read && last_read && job_mode_reg) ||
-                            (issue_side && last_side)};
-      tag_combine_reg   <= {tag_combine_reg[LATENCY-1:0], issue_read && job_mode_reg};
+      tag_group_reg <= {tag_group_reg[LATENCY-1:0], issue_group};
+      tag_release_reg <= {
+        tag_release_reg[LATENCY-1:0],
+        issue_release_only || (issue_read && last_read && job_mode_reg) || (issue_side && last_side)
+      };
+      tag_combine_reg <= {tag_combine_reg[LATENCY-1:0], issue_read && job_mode_reg};
     end
   end
 
   always @(posedge clk) begin
-    request_side_reg              <= issue_side;
-    request_bin_reg               <= bin_reg[BIN_INDEX_WIDTH-1:0];
-    tag_spectrum_reg[0]           <= issue_spectrum;
-    tag_flush_reg[0]              <= issue_flush;
-    tag_words_reg[0]              <= issue_words;
-    tag_spectrum_group_reg[0]     <= spectrum_group_reg;
-    tag_set_reg[0]                <= set_reg;
-    tag_context_reg[0]            <= job_context_reg;
-    tag_word_valid_reg[0]         <= word_valid;
-    tag_word_second_reg[0]        <= word_second;
-    tag_rom_index_reg[0]          <= word_rom_index;
-    tag_first_ends_reg[0]         <= first_ends;
-    tag_second_ends_reg[0]        <= second_ends;
-    tag_fresh_reg[0]              <= (phase_reg == {PHASE_WIDTH{1'b0}});
-    tag_pair_reg[0]               <= pair_reg[2:0];
+    request_side_reg          <= issue_side;
+    request_bin_reg           <= bin_reg[BIN_INDEX_WIDTH-1:0];
+    tag_spectrum_reg[0]       <= issue_spectrum;
+    tag_flush_reg[0]          <= issue_flush;
+    tag_words_reg[0]          <= issue_words;
+    tag_spectrum_group_reg[0] <= spectrum_group_reg;
+    tag_set_reg[0]            <= set_reg;
+    tag_context_reg[0]        <= job_context_reg;
+    tag_word_valid_reg[0]     <= word_valid;
+    tag_word_second_reg[0]    <= word_second;
+    tag_rom_index_reg[0]      <= word_rom_index;
+    tag_first_ends_reg[0]     <= first_ends;
+    tag_second_ends_reg[0]    <= second_ends;
+    tag_fresh_reg[0]          <= (phase_reg == {PHASE_WIDTH{1'b0}});
+    tag_pair_reg[0]           <= pair_reg[2:0];
     for (stage = 1; stage <= LATENCY; stage = stage + 1) begin
       tag_spectrum_reg[stage]       <= tag_spectrum_reg[stage-1];
       tag_flush_reg[stage]          <= tag_flush_reg[stage-1];
@@ -517,23 +518,26 @@ module csw_out #(
   );
 
   // PACKER INPUT
-  wire                      pack_valid = tag_group_reg[LATENCY];
-  wire                      pack_flush = tag_flush_reg[LATENCY];
-  wire [   GROUP_WIDTH-1:0] pack_words = tag_words_reg[LATENCY];
-  reg  [    WORD_WIDTH-1:0] pack_word         [0:WORDS_PER_BEAT-1];
-  reg  [SPECTRUM_WIDTH-1:0] pack_spectrum_word;
-  integer lane;
+  wire                         pack_valid = tag_group_reg[LATENCY];
+  wire                         pack_flush = tag_flush_reg[LATENCY];
+  wire    [   GROUP_WIDTH-1:0] pack_words = tag_words_reg[LATENCY];
+  reg     [    WORD_WIDTH-1:0] pack_word                           [0:WORDS_PER_BEAT-1];
+  reg     [SPECTRUM_WIDTH-1:0] pack_spectrum_word;
+  integer                      lane;
 
   always @* begin
     for (lane = 0; lane < WORDS_PER_BEAT; lane = lane + 1) begin
       pack_spectrum_word = spectrum[(tag_spectrum_group_reg[LATENCY] * WORDS_PER_BEAT + lane) *
           SPECTRUM_WIDTH+:SPECTRUM_WIDTH];
       if (tag_spectrum_reg[LATENCY]) begin
-        pack_word[lane] = {{(WORD_WIDTH - SPECTRUM_WIDTH) {pack_spectrum_word[SPECTRUM_WIDTH-1]}},
-                           pack_spectrum_word};
+        pack_word[lane] = {
+          {(WORD_WIDTH - SPECTRUM_WIDTH) {pack_spectrum_word[SPECTRUM_WIDTH-1]}}, pack_spectrum_word
+        };
       end else begin
-        pack_word[lane] = {{(WORD_WIDTH - BIN_WIDTH) {rd_data[lane*BIN_WIDTH+BIN_WIDTH-1]}},
-                           rd_data[lane*BIN_WIDTH+:BIN_WIDTH]};
+        pack_word[lane] = {
+          {(WORD_WIDTH - BIN_WIDTH) {rd_data[lane*BIN_WIDTH+BIN_WIDTH-1]}},
+          rd_data[lane*BIN_WIDTH+:BIN_WIDTH]
+        };
       end
     end
   end
@@ -541,16 +545,16 @@ module csw_out #(
   // PACKER
   // A group lands after the words already held, so every job is one
   // contiguous run of words from its first beat.
-  reg  [    WORD_WIDTH-1:0] partial_reg       [0:WORDS_PER_BEAT-1];
-  reg  [    FILL_WIDTH-1:0] fill_reg;
-  reg  [    WORD_WIDTH-1:0] merged            [0:2*WORDS_PER_BEAT-1];
-  reg  [   GROUP_WIDTH-1:0] merged_total;
-  reg                       beat_push;
-  reg  [AXI_DATA_WIDTH-1:0] beat_push_data;
-  reg  [WORDS_PER_BEAT-1:0] beat_push_mask;
-  reg  [    FILL_WIDTH-1:0] fill_next;
-  integer position;
-  integer shift;
+  reg     [    WORD_WIDTH-1:0] partial_reg    [  0:WORDS_PER_BEAT-1];
+  reg     [    FILL_WIDTH-1:0] fill_reg;
+  reg     [    WORD_WIDTH-1:0] merged         [0:2*WORDS_PER_BEAT-1];
+  reg     [   GROUP_WIDTH-1:0] merged_total;
+  reg                          beat_push;
+  reg     [AXI_DATA_WIDTH-1:0] beat_push_data;
+  reg     [WORDS_PER_BEAT-1:0] beat_push_mask;
+  reg     [    FILL_WIDTH-1:0] fill_next;
+  integer                      position;
+  integer                      shift;
 
   always @* begin
     for (position = 0; position < 2 * WORDS_PER_BEAT; position = position + 1) begin

@@ -4,19 +4,19 @@
 module csw_out_combine #(
     parameter WORDS_PER_BEAT = 4
 ) (
-    input  wire                                               clk,
-    input  wire                                               rst_n,
-    input  wire [                        WORDS_PER_BEAT*10-1:0] rom_index,     // one cycle ahead
-    input  wire                                               beat_valid,
-    input  wire [          WORDS_PER_BEAT*`CSW_BIN_WIDTH-1:0] beat_data,
-    input  wire [                          WORDS_PER_BEAT-1:0] word_valid,
-    input  wire [                          WORDS_PER_BEAT-1:0] word_second,
-    input  wire                                               first_ends,
-    input  wire                                               second_ends,
-    input  wire                                               fresh,
-    input  wire [                                        2:0] pair,
+    input  wire                                            clk,
+    input  wire                                            rst_n,
+    input  wire [                   WORDS_PER_BEAT*10-1:0] rom_index,    // one cycle ahead
+    input  wire                                            beat_valid,
+    input  wire [       WORDS_PER_BEAT*`CSW_BIN_WIDTH-1:0] beat_data,
+    input  wire [                      WORDS_PER_BEAT-1:0] word_valid,
+    input  wire [                      WORDS_PER_BEAT-1:0] word_second,
+    input  wire                                            first_ends,
+    input  wire                                            second_ends,
+    input  wire                                            fresh,
+    input  wire [                                     2:0] pair,
     output wire [2*`CSW_MAX_PAIRS*`CSW_SPECTRUM_WIDTH-1:0] spectrum,
-    output wire                                               busy
+    output wire                                            busy
 );
 
   localparam Y_WIDTH = `CSW_Y_WIDTH;
@@ -32,21 +32,23 @@ module csw_out_combine #(
   localparam ROUND_SHIFT = `CSW_TWIDDLE_FRACTION - `CSW_SPECTRUM_FRACTION;
   localparam SPECTRUM_WIDTH = `CSW_SPECTRUM_WIDTH;
   localparam OUTPUTS = 2 * `CSW_MAX_PAIRS;
-  localparam [ACC_WIDTH-1:0] ROUND = {{(ACC_WIDTH - ROUND_SHIFT) {1'b0}}, 1'b1, {(ROUND_SHIFT - 1) {1'b0}}};
+  localparam [ACC_WIDTH-1:0] ROUND = {
+    {(ACC_WIDTH - ROUND_SHIFT) {1'b0}}, 1'b1, {(ROUND_SHIFT - 1) {1'b0}}
+  };
   localparam HALF_SPLIT = (WORDS_PER_BEAT > 1) ? WORDS_PER_BEAT / 2 : 1;
 
   // STAGE CONTROL
-  reg  [               5:1] stage_valid_reg;
-  reg  [WORDS_PER_BEAT-1:0] word_low_reg         [1:3];  // word counts in the current pair
-  reg  [WORDS_PER_BEAT-1:0] word_high_reg        [1:3];  // word counts in the next pair
-  reg  [               5:1] first_ends_reg;
-  reg  [               5:1] second_ends_reg;
-  reg  [               5:1] fresh_reg;
-  reg  [               2:0] pair_reg             [1:5];
+  reg [5:1] stage_valid_reg;
+  reg [WORDS_PER_BEAT-1:0] word_low_reg[1:3];  // word counts in the current pair
+  reg [WORDS_PER_BEAT-1:0] word_high_reg[1:3];  // word counts in the next pair
+  reg [5:1] first_ends_reg;
+  reg [5:1] second_ends_reg;
+  reg [5:1] fresh_reg;
+  reg [2:0] pair_reg[1:5];
 
   // TWIDDLES
-  wire [ TWIDDLE_WIDTH-1:0] cosine               [0:WORDS_PER_BEAT-1];
-  wire [ TWIDDLE_WIDTH-1:0] sine                 [0:WORDS_PER_BEAT-1];
+  wire [TWIDDLE_WIDTH-1:0] cosine[0:WORDS_PER_BEAT-1];
+  wire [TWIDDLE_WIDTH-1:0] sine[0:WORDS_PER_BEAT-1];
 
   genvar word;
   generate
@@ -129,14 +131,14 @@ module csw_out_combine #(
   end
 
   // STAGE 4, HALF SUMS
-  reg signed [HALF_WIDTH-1:0] real_low_next [0:1];
+  reg signed [HALF_WIDTH-1:0] real_low_next[0:1];
   reg signed [HALF_WIDTH-1:0] real_high_next[0:1];
-  reg signed [HALF_WIDTH-1:0] imag_low_next [0:1];
+  reg signed [HALF_WIDTH-1:0] imag_low_next[0:1];
   reg signed [HALF_WIDTH-1:0] imag_high_next[0:1];
-  reg signed [HALF_WIDTH-1:0] real_low_reg  [0:1];
-  reg signed [HALF_WIDTH-1:0] real_high_reg [0:1];
-  reg signed [HALF_WIDTH-1:0] imag_low_reg  [0:1];
-  reg signed [HALF_WIDTH-1:0] imag_high_reg [0:1];
+  reg signed [HALF_WIDTH-1:0] real_low_reg[0:1];
+  reg signed [HALF_WIDTH-1:0] real_high_reg[0:1];
+  reg signed [HALF_WIDTH-1:0] imag_low_reg[0:1];
+  reg signed [HALF_WIDTH-1:0] imag_high_reg[0:1];
   integer half;
 
   always @* begin
@@ -205,12 +207,14 @@ module csw_out_combine #(
   reg signed [ACC_WIDTH-1:0] imag_second;
 
   always @* begin
-    real_base   = fresh_reg[5] ? $signed(ROUND) : real_acc_reg;
-    imag_base   = fresh_reg[5] ? $signed(ROUND) : imag_acc_reg;
+    real_base = fresh_reg[5] ? $signed(ROUND) : real_acc_reg;
+    imag_base = fresh_reg[5] ? $signed(ROUND) : imag_acc_reg;
     real_first  = real_base + {{(ACC_WIDTH - TOTAL_WIDTH) {real_low_sum_reg[TOTAL_WIDTH-1]}}, real_low_sum_reg};
     imag_first  = imag_base - {{(ACC_WIDTH - TOTAL_WIDTH) {imag_low_sum_reg[TOTAL_WIDTH-1]}}, imag_low_sum_reg};
-    real_second = $signed(ROUND) + {{(ACC_WIDTH - TOTAL_WIDTH) {real_high_sum_reg[TOTAL_WIDTH-1]}}, real_high_sum_reg};
-    imag_second = $signed(ROUND) - {{(ACC_WIDTH - TOTAL_WIDTH) {imag_high_sum_reg[TOTAL_WIDTH-1]}}, imag_high_sum_reg};
+    real_second = $signed(ROUND) +
+        {{(ACC_WIDTH - TOTAL_WIDTH) {real_high_sum_reg[TOTAL_WIDTH-1]}}, real_high_sum_reg};
+    imag_second = $signed(ROUND) -
+        {{(ACC_WIDTH - TOTAL_WIDTH) {imag_high_sum_reg[TOTAL_WIDTH-1]}}, imag_high_sum_reg};
   end
 
   always @(posedge clk) begin
@@ -245,7 +249,9 @@ module csw_out_combine #(
 
   genvar output_index;
   generate
-    for (output_index = 0; output_index < OUTPUTS; output_index = output_index + 1) begin : g_spectrum
+    for (
+        output_index = 0; output_index < OUTPUTS; output_index = output_index + 1
+    ) begin : g_spectrum
       assign spectrum[output_index*SPECTRUM_WIDTH+:SPECTRUM_WIDTH] = spectrum_reg[output_index];
     end
   endgenerate

@@ -4,14 +4,14 @@
 module csw_out_write #(
     parameter AXI_DATA_WIDTH = 256
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // JOBS
-    input  wire                         job_valid,
-    output wire                         job_ready,
-    input  wire [  `CSW_ADDR_WIDTH-1:0] job_dst_base,
-    input  wire [ `CSW_COUNT_WIDTH-1:0] job_beats,
+    input  wire                        job_valid,
+    output wire                        job_ready,
+    input  wire [ `CSW_ADDR_WIDTH-1:0] job_dst_base,
+    input  wire [`CSW_COUNT_WIDTH-1:0] job_beats,
 
     // BEATS
     input  wire                         beat_valid,
@@ -42,9 +42,9 @@ module csw_out_write #(
     output wire                         m_axi_bready,
 
     // JOB WRITES DONE
-    output wire                         done_valid,
-    input  wire                         done_ready,
-    output wire                         done_write_error
+    output wire done_valid,
+    input  wire done_ready,
+    output wire done_write_error
 );
 
   localparam WORDS_PER_BEAT = AXI_DATA_WIDTH / `CSW_WORD_WIDTH;
@@ -64,16 +64,16 @@ module csw_out_write #(
   localparam [1:0] RESPONSE_OKAY = 2'b00;
 
   // QUEUE LEVELS
-  wire [$clog2(JOB_DEPTH+1)-1:0] job_level;
-  wire [$clog2(BURST_DEPTH+1)-1:0] burst_level;
+  wire [     $clog2(JOB_DEPTH+1)-1:0] job_level;
+  wire [   $clog2(BURST_DEPTH+1)-1:0] burst_level;
   wire [$clog2(RESPONSE_DEPTH+1)-1:0] response_level;
-  wire [$clog2(DONE_DEPTH+1)-1:0] done_level;
+  wire [    $clog2(DONE_DEPTH+1)-1:0] done_level;
 
   // JOB QUEUE
-  wire                   queue_valid;
-  wire                   queue_pop;
-  wire [ADDR_WIDTH-1:0]  queue_dst_base;
-  wire [COUNT_WIDTH-1:0] queue_beats;
+  wire                                queue_valid;
+  wire                                queue_pop;
+  wire [              ADDR_WIDTH-1:0] queue_dst_base;
+  wire [             COUNT_WIDTH-1:0] queue_beats;
 
   csw_fifo #(
       .WIDTH(ADDR_WIDTH + COUNT_WIDTH),
@@ -91,23 +91,21 @@ module csw_out_write #(
   );
 
   // BURST SPLIT
-  reg                         walk_active_reg;
-  reg  [      ADDR_WIDTH-1:0] walk_addr_reg;
-  reg  [     COUNT_WIDTH-1:0] walk_beats_reg;
-  reg                         awvalid_reg;
-  reg  [      ADDR_WIDTH-1:0] awaddr_reg;
-  reg  [                 7:0] awlen_reg;
+  reg walk_active_reg;
+  reg [ADDR_WIDTH-1:0] walk_addr_reg;
+  reg [COUNT_WIDTH-1:0] walk_beats_reg;
+  reg awvalid_reg;
+  reg [ADDR_WIDTH-1:0] awaddr_reg;
+  reg [7:0] awlen_reg;
 
-  wire                        burst_push_ready;
-  wire                        response_push_ready;
+  wire burst_push_ready;
+  wire response_push_ready;
   wire [BEAT_INDEX_WIDTH-1:0] walk_beat_index = walk_addr_reg[BOUNDARY_SHIFT-1:BYTE_SHIFT];
-  wire [    LENGTH_WIDTH-1:0] boundary_beats = BURST_BEATS[LENGTH_WIDTH-1:0] -
-      {1'b0, walk_beat_index};
-  wire                        walk_short = walk_beats_reg <= {{(COUNT_WIDTH - LENGTH_WIDTH) {1'b0}},
-                                                                boundary_beats};
+  wire [LENGTH_WIDTH-1:0] boundary_beats = BURST_BEATS[LENGTH_WIDTH-1:0] - {1'b0, walk_beat_index};
+  wire walk_short = walk_beats_reg <= {{(COUNT_WIDTH - LENGTH_WIDTH) {1'b0}}, boundary_beats};
   wire [    LENGTH_WIDTH-1:0] burst_beats = walk_short ? walk_beats_reg[LENGTH_WIDTH-1:0] :
       boundary_beats;
-  wire [                 7:0] burst_len = {{(8 - LENGTH_WIDTH) {1'b0}}, burst_beats} - 8'd1;
+  wire [7:0] burst_len = {{(8 - LENGTH_WIDTH) {1'b0}}, burst_beats} - 8'd1;
   wire                        burst_load = walk_active_reg && (!awvalid_reg || m_axi_awready) &&
       burst_push_ready && response_push_ready;
 

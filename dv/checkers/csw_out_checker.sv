@@ -17,12 +17,12 @@ module csw_out_checker #(
     input logic                           rd_side,
     input logic [$clog2(SHARED_BINS)-1:0] rd_bin,
     input logic                           rd_data_valid,
-    input logic [  `CSW_ADDR_WIDTH-1:0]   m_axi_awaddr,
-    input logic [                  7:0]   m_axi_awlen,
+    input logic [    `CSW_ADDR_WIDTH-1:0] m_axi_awaddr,
+    input logic [                    7:0] m_axi_awlen,
     input logic                           m_axi_awvalid,
     input logic                           m_axi_awready,
-    input logic [   AXI_DATA_WIDTH-1:0]   m_axi_wdata,
-    input logic [ AXI_DATA_WIDTH/8-1:0]   m_axi_wstrb,
+    input logic [     AXI_DATA_WIDTH-1:0] m_axi_wdata,
+    input logic [   AXI_DATA_WIDTH/8-1:0] m_axi_wstrb,
     input logic                           m_axi_wlast,
     input logic                           m_axi_wvalid,
     input logic                           m_axi_wready,
@@ -55,12 +55,10 @@ module csw_out_checker #(
 
   // READOUT
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> set_drained[rd_set]);
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   rd_valid |-> (rd_bin % WORDS_PER_BEAT) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (rd_bin % WORDS_PER_BEAT) == 0);
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid && rd_side |-> rd_bin < 2);
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> ##LATENCY rd_data_valid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   set_release |-> set_drained[set_release_id]);
+  assert property (@(posedge clk) disable iff (!rst_n) set_release |-> set_drained[set_release_id]);
   assert property (@(posedge clk) disable iff (!rst_n)
                    set_release && rd_valid |-> rd_set != set_release_id);
 
@@ -73,8 +71,11 @@ module csw_out_checker #(
   // WRITE ADDRESS
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_awvalid && !m_axi_awready |=> $stable(m_axi_awaddr) && $stable(m_axi_awlen));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready |=> $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_awvalid |-> (m_axi_awaddr % BUS_BYTES) == 0);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,9 +85,13 @@ module csw_out_checker #(
   // WRITE DATA
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid);
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   m_axi_wvalid && !m_axi_wready |=> $stable(m_axi_wdata) &&
-                   $stable(m_axi_wstrb) && $stable(m_axi_wlast));
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready |=> $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wstrb
+  ) && $stable(
+      m_axi_wlast
+  ));
 
   // WRITE RESPONSE AND RETIREMENT
   assert property (@(posedge clk) disable iff (!rst_n) retire_valid |-> context_count < CONTEXT_DEPTH + 1);

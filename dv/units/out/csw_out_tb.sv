@@ -49,40 +49,40 @@ module tb;
   logic                                     job_push;
   logic                                     job_empty;
   logic                                     job_mode;
-  logic [                `CSW_DIM_WIDTH-1:0] job_width;
-  logic [              `CSW_PAIRS_WIDTH-1:0] job_pairs;
-  logic [              `CSW_COUNT_WIDTH-1:0] job_value_bins;
-  logic [               `CSW_ADDR_WIDTH-1:0] job_dst_base;
+  logic [               `CSW_DIM_WIDTH-1:0] job_width;
+  logic [             `CSW_PAIRS_WIDTH-1:0] job_pairs;
+  logic [             `CSW_COUNT_WIDTH-1:0] job_value_bins;
+  logic [              `CSW_ADDR_WIDTH-1:0] job_dst_base;
   wire                                      job_ready;
-  logic [                               1:0] set_drained;
-  logic [                               1:0] set_overflow;
-  logic [                               1:0] set_read_error;
+  logic [                              1:0] set_drained;
+  logic [                              1:0] set_overflow;
+  logic [                              1:0] set_read_error;
   wire                                      set_release;
   wire                                      set_release_id;
   wire                                      rd_valid;
   wire                                      rd_set;
   wire                                      rd_side;
-  wire  [               BIN_INDEX_WIDTH-1:0] rd_bin;
+  wire  [              BIN_INDEX_WIDTH-1:0] rd_bin;
   logic                                     rd_data_valid;
   logic [WORDS_PER_BEAT*`CSW_BIN_WIDTH-1:0] rd_data;
-  wire  [             `CSW_AXI_ID_WIDTH-1:0] m_axi_awid;
-  wire  [               `CSW_ADDR_WIDTH-1:0] m_axi_awaddr;
-  wire  [                               7:0] m_axi_awlen;
-  wire  [                               2:0] m_axi_awsize;
-  wire  [                               1:0] m_axi_awburst;
+  wire  [            `CSW_AXI_ID_WIDTH-1:0] m_axi_awid;
+  wire  [              `CSW_ADDR_WIDTH-1:0] m_axi_awaddr;
+  wire  [                              7:0] m_axi_awlen;
+  wire  [                              2:0] m_axi_awsize;
+  wire  [                              1:0] m_axi_awburst;
   wire                                      m_axi_awlock;
-  wire  [                               3:0] m_axi_awcache;
-  wire  [                               2:0] m_axi_awprot;
-  wire  [                               3:0] m_axi_awqos;
+  wire  [                              3:0] m_axi_awcache;
+  wire  [                              2:0] m_axi_awprot;
+  wire  [                              3:0] m_axi_awqos;
   wire                                      m_axi_awvalid;
   logic                                     m_axi_awready;
-  wire  [                AXI_DATA_WIDTH-1:0] m_axi_wdata;
-  wire  [              AXI_DATA_WIDTH/8-1:0] m_axi_wstrb;
+  wire  [               AXI_DATA_WIDTH-1:0] m_axi_wdata;
+  wire  [             AXI_DATA_WIDTH/8-1:0] m_axi_wstrb;
   wire                                      m_axi_wlast;
   wire                                      m_axi_wvalid;
   logic                                     m_axi_wready;
-  logic [             `CSW_AXI_ID_WIDTH-1:0] m_axi_bid;
-  logic [                               1:0] m_axi_bresp;
+  logic [            `CSW_AXI_ID_WIDTH-1:0] m_axi_bid;
+  logic [                              1:0] m_axi_bresp;
   logic                                     m_axi_bvalid;
   wire                                      m_axi_bready;
   wire                                      retire_valid;
@@ -221,7 +221,12 @@ module tb;
     if (spectral) begin
       if (pick == 0) return Y_LIMIT;
       if (pick == 1) return -Y_LIMIT;
-      if (pick < 4) return longint'($urandom_range(0, 32'h0fff_ffff)) - longint'($urandom_range(0, 32'h0fff_ffff));
+      if (pick < 4)
+        return longint'($urandom_range(
+            0, 32'h0fff_ffff
+        )) - longint'($urandom_range(
+            0, 32'h0fff_ffff
+        ));
       return longint'($urandom_range(0, 65535)) - longint'($urandom_range(0, 65535));
     end
     if (pick == 0) return BIN_MIN;
@@ -231,7 +236,8 @@ module tb;
   endfunction
 
   function automatic csw_out_job new_job(input bit empty, input bit mode, input int width,
-                                        input int pairs, input int value_bins, input bit errors_on);
+                                         input int pairs, input int value_bins,
+                                         input bit errors_on);
     csw_out_job job;
     int words;
     int beats;
@@ -244,7 +250,8 @@ module tb;
     job.width = width;
     job.pairs = pairs;
     job.value_bins = mode ? pairs * (width / 2) : value_bins;
-    for (int bin = 0; bin < job.value_bins; bin++) job.bin_values.push_back(empty ? 0 : random_bin(mode));
+    for (int bin = 0; bin < job.value_bins; bin++)
+    job.bin_values.push_back(empty ? 0 : random_bin(mode));
     job.side_values[0] = (empty || mode) ? 0 : random_bin(1'b0);
     job.side_values[1] = (empty || mode) ? 0 : random_bin(1'b0);
     job.read_error = errors_on ? ($urandom_range(0, 5) == 0) : 1'b0;
@@ -352,7 +359,9 @@ module tb;
     end else begin
       job_push <= 1'b0;
       if (dispatched < jobs.size() && job_ready && !job_push && set_free[dispatched%2] &&
-          (SCENARIO == 3 ? (retire_order == dispatched) : ($urandom_range(0, 3) != 0))) begin
+          (SCENARIO == 3 ? (retire_order == dispatched) : ($urandom_range(
+              0, 3
+          ) != 0))) begin
         csw_out_job job;
         int set;
         job = jobs[dispatched];
@@ -367,8 +376,9 @@ module tb;
         set_free[set] = 1'b0;
         set_job[set] = dispatched;
         set_loaded[set] = 1'b0;
-        set_drain_at[set] = cycle + ((SCENARIO == 3) ? 2 :
-            (($urandom_range(0, 7) == 0) ? $urandom_range(100, 600) : $urandom_range(1, 60)));
+        set_drain_at[set] = cycle +
+            ((SCENARIO == 3) ?
+             2 : (($urandom_range(0, 7) == 0) ? $urandom_range(100, 600) : $urandom_range(1, 60)));
         dispatched++;
       end
     end
@@ -390,7 +400,7 @@ module tb;
       read_data.delete();
       release_order = restart_job;
       for (int set = 0; set < 2; set++) begin
-        set_free[set] = 1'b1;
+        set_free[set]   = 1'b1;
         set_loaded[set] = 1'b0;
         for (int bin = 0; bin < SHARED_BINS; bin++) bin_store[set][bin] = 0;
         side_bins[set][0] = 0;
@@ -405,7 +415,7 @@ module tb;
           for (int bin = 0; bin < job.value_bins; bin++) bin_store[set][bin] = job.bin_values[bin];
           side_bins[set][0] = job.side_values[0];
           side_bins[set][1] = job.side_values[1];
-          set_loaded[set] = 1'b1;
+          set_loaded[set]   = 1'b1;
           job.drained_cycle = cycle + 1;
           set_drained[set] <= 1'b1;
           set_overflow[set] <= job.overflow;
@@ -496,8 +506,8 @@ module tb;
         word_job[jobs[index].dst_base+8*word] = index;
       end
       address = jobs[index].dst_base;
-      beats = (jobs[index].words.size() + WORDS_PER_BEAT - 1) / WORDS_PER_BEAT;
-      burst = 0;
+      beats   = (jobs[index].words.size() + WORDS_PER_BEAT - 1) / WORDS_PER_BEAT;
+      burst   = 0;
       while (beats > 0) begin
         length = (256 - (address % 256)) / BUS_BYTES;
         if (length > beats) length = beats;
@@ -520,9 +530,9 @@ module tb;
       m_axi_bid <= '0;
       m_axi_bresp <= 2'b00;
       aw_count = restart_burst;
-      w_burst = restart_burst;
-      b_count = restart_burst;
-      w_beat = 0;
+      w_burst  = restart_burst;
+      b_count  = restart_burst;
+      w_beat   = 0;
       response_due.delete();
       stall_left = 0;
     end else begin
@@ -533,15 +543,21 @@ module tb;
         end else begin
           if (m_axi_awaddr != burst_address[aw_count][`CSW_ADDR_WIDTH-1:0] ||
               m_axi_awlen != burst_length[aw_count] - 1)
-            fail($sformatf("burst %0d: address %h len %0d, expected %h len %0d", aw_count,
-                           m_axi_awaddr, m_axi_awlen, burst_address[aw_count],
-                           burst_length[aw_count] - 1));
+            fail($sformatf(
+                 "burst %0d: address %h len %0d, expected %h len %0d",
+                 aw_count,
+                 m_axi_awaddr,
+                 m_axi_awlen,
+                 burst_address[aw_count],
+                 burst_length[aw_count] - 1
+                 ));
           if ((m_axi_awaddr % 256) + (m_axi_awlen + 1) * BUS_BYTES > 256)
             fail("burst crosses a 256-byte boundary");
         end
-        if (m_axi_awid != 0 || m_axi_awsize != $clog2(BUS_BYTES) || m_axi_awburst != 2'b01 ||
-            m_axi_awlock != 1'b0 || m_axi_awcache != 4'b0011 || m_axi_awprot != 3'b000 ||
-            m_axi_awqos != 4'b0000)
+        if (m_axi_awid != 0 || m_axi_awsize != $clog2(
+                BUS_BYTES
+            ) || m_axi_awburst != 2'b01 || m_axi_awlock != 1'b0 || m_axi_awcache != 4'b0011 ||
+                m_axi_awprot != 3'b000 || m_axi_awqos != 4'b0000)
           fail("burst attributes");
         aw_count++;
       end
@@ -567,10 +583,15 @@ module tb;
             if (expected_word.exists(address)) begin
               if (strobe != 8'hff) fail($sformatf("strobe %h on job word at %h", strobe, address));
               if (data != expected_word[address])
-                fail($sformatf("job %0d word %0d: %h, expected %h", word_job[address],
-                               (address - jobs[word_job[address]].dst_base) / 8, data,
-                               expected_word[address]));
-              if (written_word.exists(address)) fail($sformatf("word at %h written twice", address));
+                fail($sformatf(
+                     "job %0d word %0d: %h, expected %h",
+                     word_job[address],
+                     (address - jobs[word_job[address]].dst_base) / 8,
+                     data,
+                     expected_word[address]
+                     ));
+              if (written_word.exists(address))
+                fail($sformatf("word at %h written twice", address));
               written_word[address] = 1'b1;
               jobs[word_job[address]].words_written++;
             end else if (strobe != 8'h00) begin
@@ -578,8 +599,8 @@ module tb;
             end
           end
           if (w_beat == burst_length[w_burst] - 1) begin
-            response_due.push_back(cycle + ((SCENARIO == 3) ? RESPONSE_LATENCY - 1 :
-                                            $urandom_range(0, 40)));
+            response_due.push_back(cycle + ((SCENARIO == 3) ? RESPONSE_LATENCY - 1 : $urandom_range(
+                                   0, 40)));
             w_burst++;
             w_beat = 0;
           end else begin
@@ -601,7 +622,9 @@ module tb;
         if (response_due.size() > 0 && b_count < aw_count && response_due[0] <= cycle) begin
           m_axi_bvalid <= 1'b1;
           m_axi_bresp <= (jobs[burst_job[b_count]].error_burst == burst_index_in_job[b_count]) ?
-              (($urandom_range(0, 1) != 0) ? 2'b10 : 2'b11) : 2'b00;
+              (($urandom_range(
+              0, 1
+          ) != 0) ? 2'b10 : 2'b11) : 2'b00;
           m_axi_bid <= '0;
         end else begin
           m_axi_bvalid <= 1'b0;
@@ -611,7 +634,7 @@ module tb;
       // backpressure: random, with long stalls of the data channel
       if (SCENARIO == 3) begin
         m_axi_awready <= 1'b1;
-        m_axi_wready <= 1'b1;
+        m_axi_wready  <= 1'b1;
       end else begin
         if (stall_left > 0) begin
           stall_left--;
@@ -620,7 +643,7 @@ module tb;
           stall_mode = $urandom_range(0, 2);
         end
         m_axi_awready <= (stall_left > 0 && stall_mode == 0) ? 1'b0 : ($urandom_range(0, 2) != 0);
-        m_axi_wready <= (stall_left > 0 && stall_mode != 0) ? 1'b0 : ($urandom_range(0, 3) != 0);
+        m_axi_wready  <= (stall_left > 0 && stall_mode != 0) ? 1'b0 : ($urandom_range(0, 3) != 0);
       end
     end
   end
@@ -634,9 +657,15 @@ module tb;
       retire_order = restart_job;
       last_retire_cycle = cycle;
       if (m_axi_awvalid || m_axi_wvalid || m_axi_bready || rd_valid || set_release || retire_valid)
-        fail($sformatf("in reset: awvalid %0d wvalid %0d bready %0d rd_valid %0d release %0d retire %0d",
-                       m_axi_awvalid, m_axi_wvalid, m_axi_bready, rd_valid, set_release,
-                       retire_valid));
+        fail($sformatf(
+             "in reset: awvalid %0d wvalid %0d bready %0d rd_valid %0d release %0d retire %0d",
+             m_axi_awvalid,
+             m_axi_wvalid,
+             m_axi_bready,
+             rd_valid,
+             set_release,
+             retire_valid
+             ));
     end
     if (rst_n && retire_valid) begin
       if (retire_order >= dispatched) begin
@@ -648,8 +677,12 @@ module tb;
           if (job.last_response_cycle < 0 || job.last_response_cycle >= cycle)
             fail($sformatf("job %0d retired before its last write response", job.id));
           if (job.words_written != job.words.size())
-            fail($sformatf("job %0d retired with %0d of %0d words written", job.id,
-                           job.words_written, job.words.size()));
+            fail($sformatf(
+                 "job %0d retired with %0d of %0d words written",
+                 job.id,
+                 job.words_written,
+                 job.words.size()
+                 ));
           if (job.drained_cycle >= 0) begin
             if (job.mode) latency_spectral = cycle - job.drained_cycle;
             else latency_histogram = cycle - job.drained_cycle;
@@ -663,9 +696,16 @@ module tb;
         end
         if (retire_read_error != job.read_error || retire_overflow != job.overflow ||
             retire_write_error != job.write_error)
-          fail($sformatf("job %0d flags read %0d overflow %0d write %0d, expected %0d %0d %0d",
-                         job.id, retire_read_error, retire_overflow, retire_write_error,
-                         job.read_error, job.overflow, job.write_error));
+          fail($sformatf(
+               "job %0d flags read %0d overflow %0d write %0d, expected %0d %0d %0d",
+               job.id,
+               retire_read_error,
+               retire_overflow,
+               retire_write_error,
+               job.read_error,
+               job.overflow,
+               job.write_error
+               ));
         last_retire_cycle = cycle;
         retire_order++;
       end
@@ -710,7 +750,7 @@ module tb;
       side_bins[set][0] = 0;
       side_bins[set][1] = 0;
     end
-    restart_job = 0;
+    restart_job   = 0;
     restart_burst = 0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -719,7 +759,7 @@ module tb;
       repeat ($urandom_range(0, 60)) @(posedge clk);
       $display("reset at cycle %0d with %0d jobs dispatched and %0d retired", cycle, dispatched,
                retire_order);
-      restart_job = restart_first;
+      restart_job   = restart_first;
       restart_burst = first_burst[restart_first];
       rst_n <= 1'b0;
       repeat ($urandom_range(2, 8)) @(posedge clk);
@@ -727,12 +767,17 @@ module tb;
     end
     while (retire_order < jobs.size() && cycle < WATCHDOG_CYCLES) @(posedge clk);
     repeat (50) @(posedge clk);
-    if (cycle >= WATCHDOG_CYCLES) fail($sformatf("watchdog: %0d of %0d jobs retired", retire_order,
-                                                 jobs.size()));
+    if (cycle >= WATCHDOG_CYCLES)
+      fail($sformatf("watchdog: %0d of %0d jobs retired", retire_order, jobs.size()));
     if (aw_count != burst_address.size() || w_burst != burst_address.size() ||
         b_count != burst_address.size())
-      fail($sformatf("bursts: %0d addresses, %0d data, %0d responses of %0d", aw_count, w_burst,
-                     b_count, burst_address.size()));
+      fail($sformatf(
+           "bursts: %0d addresses, %0d data, %0d responses of %0d",
+           aw_count,
+           w_burst,
+           b_count,
+           burst_address.size()
+           ));
     if (retire_valid) fail("extra retirement");
     if (SCENARIO == 3) begin
       $display("latency histogram 256 bins: %0d cycles (budget %0d)", latency_histogram,
