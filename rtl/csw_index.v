@@ -5,42 +5,42 @@ module csw_index #(
     parameter LANES = 16,
     parameter SHARED_BINS = 4096
 ) (
-    input  wire                                       clk,
-    input  wire                                       rst_n,
+    input  wire                                   clk,
+    input  wire                                   rst_n,
     // Job context
-    input  wire                                       job_push,
-    input  wire                                       job_empty,
-    input  wire                                       job_mode,
-    input  wire [               `CSW_SHIFT_WIDTH-1:0] job_shift,
-    input  wire [              `CSW_OFFSET_WIDTH-1:0] job_offset,
-    input  wire [               `CSW_COUNT_WIDTH-1:0] job_bins,
-    input  wire [               `CSW_COUNT_WIDTH-1:0] job_tiles_x,
-    input  wire [               `CSW_COUNT_WIDTH-1:0] job_tiles_y,
-    input  wire [                 `CSW_DIM_WIDTH-1:0] job_tile_width,
-    input  wire [                 `CSW_DIM_WIDTH-1:0] job_tile_height,
-    input  wire [                 `CSW_DIM_WIDTH-1:0] job_width,
-    input  wire [               `CSW_PAIRS_WIDTH-1:0] job_pairs,
-    input  wire [   `CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] job_k1,
-    input  wire [   `CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] job_k2,
-    output wire                                       job_ready,
+    input  wire                                   job_push,
+    input  wire                                   job_empty,
+    input  wire                                   job_mode,
+    input  wire [           `CSW_SHIFT_WIDTH-1:0] job_shift,
+    input  wire [          `CSW_OFFSET_WIDTH-1:0] job_offset,
+    input  wire [           `CSW_COUNT_WIDTH-1:0] job_bins,
+    input  wire [           `CSW_COUNT_WIDTH-1:0] job_tiles_x,
+    input  wire [           `CSW_COUNT_WIDTH-1:0] job_tiles_y,
+    input  wire [             `CSW_DIM_WIDTH-1:0] job_tile_width,
+    input  wire [             `CSW_DIM_WIDTH-1:0] job_tile_height,
+    input  wire [             `CSW_DIM_WIDTH-1:0] job_width,
+    input  wire [           `CSW_PAIRS_WIDTH-1:0] job_pairs,
+    input  wire [`CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] job_k1,
+    input  wire [`CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] job_k2,
+    output wire                                   job_ready,
     // Pixel groups
-    input  wire                                       grp_valid,
-    output wire                                       grp_ready,
-    input  wire                                       grp_marker,
-    input  wire                                       grp_read_error,
-    input  wire [         LANES*`CSW_PIXEL_WIDTH-1:0] grp_pixels,
-    input  wire [                          LANES-1:0] grp_lane_valid,
-    input  wire [                 `CSW_DIM_WIDTH-1:0] grp_row,
-    input  wire [                 `CSW_DIM_WIDTH-1:0] grp_column,
+    input  wire                                   grp_valid,
+    output wire                                   grp_ready,
+    input  wire                                   grp_marker,
+    input  wire                                   grp_read_error,
+    input  wire [     LANES*`CSW_PIXEL_WIDTH-1:0] grp_pixels,
+    input  wire [                      LANES-1:0] grp_lane_valid,
+    input  wire [             `CSW_DIM_WIDTH-1:0] grp_row,
+    input  wire [             `CSW_DIM_WIDTH-1:0] grp_column,
     // Lane updates
-    output wire                                       upd_valid,
-    input  wire                                       upd_ready,
-    output wire                                       upd_marker,
-    output wire                                       upd_read_error,
-    output wire [                          LANES-1:0] upd_lane_valid,
-    output wire [                        2*LANES-1:0] upd_side,
-    output wire [     LANES*$clog2(SHARED_BINS)-1:0] upd_bin,
-    output wire [        LANES*`CSW_WEIGHT_WIDTH-1:0] upd_weight
+    output wire                                   upd_valid,
+    input  wire                                   upd_ready,
+    output wire                                   upd_marker,
+    output wire                                   upd_read_error,
+    output wire [                      LANES-1:0] upd_lane_valid,
+    output wire [                    2*LANES-1:0] upd_side,
+    output wire [  LANES*$clog2(SHARED_BINS)-1:0] upd_bin,
+    output wire [    LANES*`CSW_WEIGHT_WIDTH-1:0] upd_weight
 );
 
   localparam BIN_INDEX_WIDTH = $clog2(SHARED_BINS);
@@ -88,10 +88,10 @@ module csw_index #(
   localparam OUT_WIDTH = OUT_WEIGHT + LANES * WEIGHT_WIDTH;
 
   // CONTEXT FIFO
-  wire [CTX_WIDTH-1:0] ctx_push_data;
-  wire [CTX_WIDTH-1:0] ctx_data;
-  wire                 ctx_valid;
-  wire                 ctx_pop;
+  wire [              CTX_WIDTH-1:0] ctx_push_data;
+  wire [              CTX_WIDTH-1:0] ctx_data;
+  wire                               ctx_valid;
+  wire                               ctx_pop;
   wire [$clog2(CONTEXT_DEPTH+1)-1:0] ctx_count;
 
   assign ctx_push_data[CTX_EMPTY] = job_empty;
@@ -127,47 +127,46 @@ module csw_index #(
   // Fields are copied out of the FIFO at job start, because the FIFO head moves on at the
   // marker. A job starts only once the data beats of the job before have left the lane
   // pipeline, because they read the same tables. Markers read none.
-  reg  [                 1:0] state_reg;
-  reg                         run_empty_reg;
-  reg                         cfg_spectral_reg;
-  reg  [`CSW_SHIFT_WIDTH-1:0] cfg_shift_reg;
-  reg  [`CSW_OFFSET_WIDTH-1:0] cfg_offset_reg;
-  reg  [     COUNT_WIDTH-1:0] cfg_bins_reg;
-  reg  [     COUNT_WIDTH-1:0] cfg_tiles_x_reg;
-  reg  [     COUNT_WIDTH-1:0] cfg_last_tile_x_reg;
-  reg  [     COUNT_WIDTH-1:0] cfg_last_tile_y_reg;
-  reg  [       DIM_WIDTH-1:0] cfg_tile_width_reg;
-  reg  [       DIM_WIDTH-1:0] cfg_tile_height_reg;
-  reg  [      SIZE_WIDTH-1:0] cfg_size_reg;
-  reg  [    SIZE_WIDTH-2:0] cfg_half_size_reg;
-  reg  [PAIR_INDEX_WIDTH-1:0] cfg_last_pair_reg;
-  reg  [   PAIRS*K_WIDTH-1:0] cfg_k1_reg;
-  reg  [   PAIRS*K_WIDTH-1:0] cfg_k2_reg;
+  reg [1:0] state_reg;
+  reg run_empty_reg;
+  reg cfg_spectral_reg;
+  reg [`CSW_SHIFT_WIDTH-1:0] cfg_shift_reg;
+  reg [`CSW_OFFSET_WIDTH-1:0] cfg_offset_reg;
+  reg [COUNT_WIDTH-1:0] cfg_bins_reg;
+  reg [COUNT_WIDTH-1:0] cfg_tiles_x_reg;
+  reg [COUNT_WIDTH-1:0] cfg_last_tile_x_reg;
+  reg [COUNT_WIDTH-1:0] cfg_last_tile_y_reg;
+  reg [DIM_WIDTH-1:0] cfg_tile_width_reg;
+  reg [DIM_WIDTH-1:0] cfg_tile_height_reg;
+  reg [SIZE_WIDTH-1:0] cfg_size_reg;
+  reg [SIZE_WIDTH-2:0] cfg_half_size_reg;
+  reg [PAIR_INDEX_WIDTH-1:0] cfg_last_pair_reg;
+  reg [PAIRS*K_WIDTH-1:0] cfg_k1_reg;
+  reg [PAIRS*K_WIDTH-1:0] cfg_k2_reg;
 
-  wire                        setup_busy;
-  wire                        setup_done;
+  wire setup_busy;
+  wire setup_done;
   wire [(LANES+1)*BIN_INDEX_WIDTH-1:0] bin_multiples;
-  wire [               LANES-1:0] boundary_pattern;
-  wire [          STEP_WIDTH-1:0] tile_quotient;
-  wire [          STEP_WIDTH-1:0] tile_remainder;
-  wire [           DIM_WIDTH-1:0] tile_width_less_remainder;
-  wire [     BIN_INDEX_WIDTH-1:0] row_stride;
+  wire [LANES-1:0] boundary_pattern;
+  wire [STEP_WIDTH-1:0] tile_quotient;
+  wire [STEP_WIDTH-1:0] tile_remainder;
+  wire [DIM_WIDTH-1:0] tile_width_less_remainder;
+  wire [BIN_INDEX_WIDTH-1:0] row_stride;
   wire [PAIRS*(LANES+1)*K_WIDTH-1:0] lane_offsets;
-  wire [                 PAIRS*8-1:0] pair_bases;
+  wire [PAIRS*8-1:0] pair_bases;
 
   // Multiples of B, padded with zeros so that every step index reads inside the table
   wire [(1<<STEP_WIDTH)*BIN_INDEX_WIDTH-1:0] multiples_padded = {
     {((1 << STEP_WIDTH) - LANES - 1) * BIN_INDEX_WIDTH{1'b0}}, bin_multiples
   };
 
-  wire                        s1_data;
-  wire                        s2_data;
-  wire                        s3_data;
-  wire                        pipe_drained = !s1_data && !s2_data && !s3_data;
-  wire                        ctx_empty = ctx_data[CTX_EMPTY];
-  wire                        job_start = (state_reg == STATE_IDLE) && ctx_valid &&
-      (ctx_empty || pipe_drained);
-  wire                        setup_start = job_start && !ctx_empty;
+  wire s1_data;
+  wire s2_data;
+  wire s3_data;
+  wire pipe_drained = !s1_data && !s2_data && !s3_data;
+  wire ctx_empty = ctx_data[CTX_EMPTY];
+  wire job_start = (state_reg == STATE_IDLE) && ctx_valid && (ctx_empty || pipe_drained);
+  wire setup_start = job_start && !ctx_empty;
 
   always @(posedge clk) begin
     if (setup_start) begin
@@ -217,19 +216,18 @@ module csw_index #(
   wire unused_inputs = ^{job_width[DIM_WIDTH-1:SIZE_WIDTH], ctx_count, setup_busy};
 
   // ISSUE CONTROL
-  wire                        skid_ready;
-  wire                        advance = skid_ready;
-  reg  [PAIR_INDEX_WIDTH-1:0] pair_reg;
-  wire                        running = (state_reg == STATE_RUN);
-  wire                        last_pair = run_empty_reg || !cfg_spectral_reg ||
-      (pair_reg == cfg_last_pair_reg);
-  wire                        issue_step = running && advance && grp_valid;
-  wire                        issue = issue_step && (!grp_marker || last_pair);
-  wire                        group_done = issue_step && last_pair && !grp_marker;
-  wire                        marker_done = issue_step && last_pair && grp_marker;
+  wire skid_ready;
+  wire advance = skid_ready;
+  reg [PAIR_INDEX_WIDTH-1:0] pair_reg;
+  wire running = (state_reg == STATE_RUN);
+  wire last_pair = run_empty_reg || !cfg_spectral_reg || (pair_reg == cfg_last_pair_reg);
+  wire issue_step = running && advance && grp_valid;
+  wire issue = issue_step && (!grp_marker || last_pair);
+  wire group_done = issue_step && last_pair && !grp_marker;
+  wire marker_done = issue_step && last_pair && grp_marker;
 
   assign grp_ready = running && advance && last_pair;
-  assign ctx_pop = marker_done;
+  assign ctx_pop   = marker_done;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -263,20 +261,18 @@ module csw_index #(
   end
 
   // TILE COLUMN COUNTERS
-  wire                        row_start = (grp_column == {DIM_WIDTH{1'b0}});
-  wire                        first_row = (grp_row == {DIM_WIDTH{1'b0}});
-  reg  [       DIM_WIDTH-1:0] phase_reg;  // lane 0 to the next tile boundary
-  reg  [ BIN_INDEX_WIDTH-1:0] column_base_reg;
-  reg  [     COUNT_WIDTH-1:0] columns_left_reg;
+  wire row_start = (grp_column == {DIM_WIDTH{1'b0}});
+  wire first_row = (grp_row == {DIM_WIDTH{1'b0}});
+  reg [DIM_WIDTH-1:0] phase_reg;  // lane 0 to the next tile boundary
+  reg [BIN_INDEX_WIDTH-1:0] column_base_reg;
+  reg [COUNT_WIDTH-1:0] columns_left_reg;
 
-  wire [       DIM_WIDTH-1:0] phase_now = row_start ? cfg_tile_width_reg : phase_reg;
+  wire [DIM_WIDTH-1:0] phase_now = row_start ? cfg_tile_width_reg : phase_reg;
   wire [ BIN_INDEX_WIDTH-1:0] column_base_now = row_start ? {BIN_INDEX_WIDTH{1'b0}} :
       column_base_reg;
-  wire [     COUNT_WIDTH-1:0] columns_left_now = row_start ? cfg_last_tile_x_reg :
-      columns_left_reg;
+  wire [COUNT_WIDTH-1:0] columns_left_now = row_start ? cfg_last_tile_x_reg : columns_left_reg;
 
-  wire                        boundary_carry = ({{(DIM_WIDTH - STEP_WIDTH) {1'b0}}, tile_remainder}
-      >= phase_now);
+  wire boundary_carry = ({{(DIM_WIDTH - STEP_WIDTH) {1'b0}}, tile_remainder} >= phase_now);
   wire [STEP_WIDTH-1:0] quotient_plus_one = (tile_quotient == LANES[STEP_WIDTH-1:0]) ?
       tile_quotient : tile_quotient + 1'b1;
   wire [STEP_WIDTH-1:0] step_plain = ({{(COUNT_WIDTH - STEP_WIDTH) {1'b0}}, tile_quotient} >
@@ -301,13 +297,13 @@ module csw_index #(
   end
 
   // TILE ROW COUNTERS
-  reg  [      DIM_WIDTH-1:0] tile_row_line_reg;  // row within the tile row
-  reg  [    COUNT_WIDTH-1:0] tile_row_reg;
-  reg  [BIN_INDEX_WIDTH-1:0] row_base_reg;
+  reg [DIM_WIDTH-1:0] tile_row_line_reg;  // row within the tile row
+  reg [COUNT_WIDTH-1:0] tile_row_reg;
+  reg [BIN_INDEX_WIDTH-1:0] row_base_reg;
 
-  wire [      DIM_WIDTH-1:0] tile_row_line_plus_one = tile_row_line_reg + 1'b1;
-  wire                       tile_row_end = (tile_row_line_plus_one == cfg_tile_height_reg);
-  wire                       tile_row_step = tile_row_end && (tile_row_reg != cfg_last_tile_y_reg);
+  wire [DIM_WIDTH-1:0] tile_row_line_plus_one = tile_row_line_reg + 1'b1;
+  wire tile_row_end = (tile_row_line_plus_one == cfg_tile_height_reg);
+  wire tile_row_step = tile_row_end && (tile_row_reg != cfg_last_tile_y_reg);
   wire [BIN_INDEX_WIDTH-1:0] row_base_step = row_base_reg + row_stride;
   wire [BIN_INDEX_WIDTH-1:0] row_base_now = !row_start ? row_base_reg :
       first_row ? {BIN_INDEX_WIDTH{1'b0}} : tile_row_step ? row_base_step : row_base_reg;
@@ -328,12 +324,12 @@ module csw_index #(
   end
 
   // PHASE COUNTERS
-  reg  [K_WIDTH-1:0] row_phase_reg  [0:PAIRS-1];
-  reg  [K_WIDTH-1:0] group_phase_reg[0:PAIRS-1];
-  reg  [K_WIDTH-1:0] row_phase_now  [0:PAIRS-1];
-  reg  [K_WIDTH-1:0] group_phase_now[0:PAIRS-1];
-  reg  [K_WIDTH-1:0] group_phase_next[0:PAIRS-1];
-  reg  [  K_WIDTH:0] phase_sum;
+  reg [K_WIDTH-1:0] row_phase_reg[0:PAIRS-1];
+  reg [K_WIDTH-1:0] group_phase_reg[0:PAIRS-1];
+  reg [K_WIDTH-1:0] row_phase_now[0:PAIRS-1];
+  reg [K_WIDTH-1:0] group_phase_now[0:PAIRS-1];
+  reg [K_WIDTH-1:0] group_phase_next[0:PAIRS-1];
+  reg [K_WIDTH:0] phase_sum;
   integer p;
 
   always @* begin
@@ -364,21 +360,21 @@ module csw_index #(
   end
 
   // STAGE 1: OFFSET, SHIFT AND BOUNDARY MASK
-  reg                              s1_valid_reg;
-  reg                              s1_marker_reg;
-  reg                              s1_read_error_reg;
-  reg                              s1_spectral_reg;
-  reg  [LANES*PIXEL_WIDTH-1:0]     s1_pixels_reg;
-  reg  [           LANES-1:0]      s1_lane_valid_reg;
-  reg  [       DIM_WIDTH-1:0]      s1_phase_reg;
-  reg  [ BIN_INDEX_WIDTH-1:0]      s1_column_base_reg;
-  reg  [ BIN_INDEX_WIDTH-1:0]      s1_row_base_reg;
-  reg  [     COUNT_WIDTH-1:0]      s1_columns_left_reg;
-  reg  [PAIR_INDEX_WIDTH-1:0]      s1_pair_reg;
-  reg  [         K_WIDTH-1:0]      s1_row_phase_reg;
-  reg  [         K_WIDTH-1:0]      s1_group_phase_reg;
+  reg                         s1_valid_reg;
+  reg                         s1_marker_reg;
+  reg                         s1_read_error_reg;
+  reg                         s1_spectral_reg;
+  reg [LANES*PIXEL_WIDTH-1:0] s1_pixels_reg;
+  reg [            LANES-1:0] s1_lane_valid_reg;
+  reg [        DIM_WIDTH-1:0] s1_phase_reg;
+  reg [  BIN_INDEX_WIDTH-1:0] s1_column_base_reg;
+  reg [  BIN_INDEX_WIDTH-1:0] s1_row_base_reg;
+  reg [      COUNT_WIDTH-1:0] s1_columns_left_reg;
+  reg [ PAIR_INDEX_WIDTH-1:0] s1_pair_reg;
+  reg [          K_WIDTH-1:0] s1_row_phase_reg;
+  reg [          K_WIDTH-1:0] s1_group_phase_reg;
 
-  assign s1_data  = s1_valid_reg && !s1_marker_reg;
+  assign s1_data = s1_valid_reg && !s1_marker_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -405,10 +401,10 @@ module csw_index #(
     end
   end
 
-  reg  [     LANES*PIXEL_WIDTH-1:0] s1_value;
-  reg  [                 LANES-1:0] s1_underflow;
-  reg  [       PIXEL_WIDTH:0] s1_difference;
-  integer l;
+  reg     [LANES*PIXEL_WIDTH-1:0] s1_value;
+  reg     [            LANES-1:0] s1_underflow;
+  reg     [        PIXEL_WIDTH:0] s1_difference;
+  integer                         l;
   always @* begin
     for (l = 0; l < LANES; l = l + 1) begin
       s1_difference = {1'b0, s1_pixels_reg[l*PIXEL_WIDTH+:PIXEL_WIDTH]} - {1'b0, cfg_offset_reg};
@@ -427,21 +423,21 @@ module csw_index #(
       s1_base_sum[K_WIDTH-1:0];
 
   // STAGE 2: PREFIX COUNT, CLAMP AND PHASE
-  reg                              s2_valid_reg;
-  reg                              s2_marker_reg;
-  reg                              s2_read_error_reg;
-  reg                              s2_spectral_reg;
-  reg  [LANES*PIXEL_WIDTH-1:0]     s2_pixels_reg;
-  reg  [           LANES-1:0]      s2_lane_valid_reg;
-  reg  [LANES*PIXEL_WIDTH-1:0]     s2_value_reg;
-  reg  [           LANES-1:0]      s2_underflow_reg;
-  reg  [           LANES-1:0]      s2_mask_reg;
-  reg  [ BIN_INDEX_WIDTH-1:0]      s2_tile_base_reg;
-  reg  [     COUNT_WIDTH-1:0]      s2_columns_left_reg;
-  reg  [PAIR_INDEX_WIDTH-1:0]      s2_pair_reg;
-  reg  [         K_WIDTH-1:0]      s2_base_phase_reg;
+  reg s2_valid_reg;
+  reg s2_marker_reg;
+  reg s2_read_error_reg;
+  reg s2_spectral_reg;
+  reg [LANES*PIXEL_WIDTH-1:0] s2_pixels_reg;
+  reg [LANES-1:0] s2_lane_valid_reg;
+  reg [LANES*PIXEL_WIDTH-1:0] s2_value_reg;
+  reg [LANES-1:0] s2_underflow_reg;
+  reg [LANES-1:0] s2_mask_reg;
+  reg [BIN_INDEX_WIDTH-1:0] s2_tile_base_reg;
+  reg [COUNT_WIDTH-1:0] s2_columns_left_reg;
+  reg [PAIR_INDEX_WIDTH-1:0] s2_pair_reg;
+  reg [K_WIDTH-1:0] s2_base_phase_reg;
 
-  assign s2_data  = s2_valid_reg && !s2_marker_reg;
+  assign s2_data = s2_valid_reg && !s2_marker_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -489,12 +485,12 @@ module csw_index #(
     end
   endgenerate
 
-  reg  [LANES*STEP_WIDTH-1:0] s2_tile_step;
-  reg  [           LANES-1:0] s2_overflow;
-  reg  [           LANES-1:0] s2_upper_half;
-  reg  [LANES*(K_WIDTH-1)-1:0] s2_half_phase;
-  reg  [     STEP_WIDTH-1:0] prefix;
-  reg  [        K_WIDTH:0] lane_phase;
+  reg [ LANES*STEP_WIDTH-1:0] s2_tile_step;
+  reg [            LANES-1:0] s2_overflow;
+  reg [            LANES-1:0] s2_upper_half;
+  reg [LANES*(K_WIDTH-1)-1:0] s2_half_phase;
+  reg [       STEP_WIDTH-1:0] prefix;
+  reg [            K_WIDTH:0] lane_phase;
   always @* begin
     for (l = 0; l < LANES; l = l + 1) begin
       prefix = prefix_tree[(LEVELS*LANES+l)*STEP_WIDTH+:STEP_WIDTH];
@@ -519,22 +515,22 @@ module csw_index #(
   end
 
   // STAGE 3: BIN AND WEIGHT
-  reg                              s3_valid_reg;
-  reg                              s3_marker_reg;
-  reg                              s3_read_error_reg;
-  reg                              s3_spectral_reg;
-  reg  [LANES*PIXEL_WIDTH-1:0]     s3_pixels_reg;
-  reg  [           LANES-1:0]      s3_lane_valid_reg;
-  reg  [LANES*BIN_INDEX_WIDTH-1:0] s3_value_reg;
-  reg  [           LANES-1:0]      s3_underflow_reg;
-  reg  [           LANES-1:0]      s3_overflow_reg;
-  reg  [LANES*STEP_WIDTH-1:0]      s3_tile_step_reg;
-  reg  [ BIN_INDEX_WIDTH-1:0]      s3_tile_base_reg;
-  reg  [PAIR_INDEX_WIDTH-1:0]      s3_pair_reg;
-  reg  [           LANES-1:0]      s3_upper_half_reg;
-  reg  [LANES*(K_WIDTH-1)-1:0]     s3_half_phase_reg;
+  reg                             s3_valid_reg;
+  reg                             s3_marker_reg;
+  reg                             s3_read_error_reg;
+  reg                             s3_spectral_reg;
+  reg [    LANES*PIXEL_WIDTH-1:0] s3_pixels_reg;
+  reg [                LANES-1:0] s3_lane_valid_reg;
+  reg [LANES*BIN_INDEX_WIDTH-1:0] s3_value_reg;
+  reg [                LANES-1:0] s3_underflow_reg;
+  reg [                LANES-1:0] s3_overflow_reg;
+  reg [     LANES*STEP_WIDTH-1:0] s3_tile_step_reg;
+  reg [      BIN_INDEX_WIDTH-1:0] s3_tile_base_reg;
+  reg [     PAIR_INDEX_WIDTH-1:0] s3_pair_reg;
+  reg [                LANES-1:0] s3_upper_half_reg;
+  reg [    LANES*(K_WIDTH-1)-1:0] s3_half_phase_reg;
 
-  assign s3_data  = s3_valid_reg && !s3_marker_reg;
+  assign s3_data = s3_valid_reg && !s3_marker_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -565,14 +561,14 @@ module csw_index #(
     end
   end
 
-  reg  [      OUT_WIDTH-1:0] s3_beat;
-  reg  [BIN_INDEX_WIDTH-1:0] lane_bin;
-  reg  [   WEIGHT_WIDTH-1:0] lane_weight;
-  reg  [   WEIGHT_WIDTH-1:0] pixel_weight;
-  reg                        lane_on;
-  reg                        lane_underflow;
-  reg                        lane_overflow;
-  reg  [BIN_INDEX_WIDTH-1:0] pair_base;
+  reg [      OUT_WIDTH-1:0] s3_beat;
+  reg [BIN_INDEX_WIDTH-1:0] lane_bin;
+  reg [   WEIGHT_WIDTH-1:0] lane_weight;
+  reg [   WEIGHT_WIDTH-1:0] pixel_weight;
+  reg                       lane_on;
+  reg                       lane_underflow;
+  reg                       lane_overflow;
+  reg [BIN_INDEX_WIDTH-1:0] pair_base;
   always @* begin
     s3_beat = {OUT_WIDTH{1'b0}};
     s3_beat[OUT_MARKER] = s3_marker_reg;

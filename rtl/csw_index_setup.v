@@ -5,25 +5,25 @@ module csw_index_setup #(
     parameter LANES = 16,
     parameter SHARED_BINS = 4096
 ) (
-    input  wire                                                        clk,
-    input  wire                                                        rst_n,
-    input  wire                                                        start,
-    input  wire [                               $clog2(SHARED_BINS)-1:0] value_bins,
-    input  wire [                                 `CSW_COUNT_WIDTH-1:0] tiles_x,
-    input  wire [                                   `CSW_DIM_WIDTH-1:0] tile_width,
-    input  wire [                                                  6:0] size,
-    input  wire [                                                  5:0] half_size,
-    input  wire [                   `CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] k2,
-    output wire                                                        busy,
-    output wire                                                        done,
-    output wire [                 (LANES+1)*$clog2(SHARED_BINS)-1:0] bin_multiples,
-    output wire [                                            LANES-1:0] boundary_pattern,
-    output wire [                               $clog2(LANES+1)-1:0] tile_quotient,
-    output wire [                               $clog2(LANES+1)-1:0] tile_remainder,
-    output wire [                                 `CSW_DIM_WIDTH-1:0] tile_width_less_remainder,
-    output wire [                               $clog2(SHARED_BINS)-1:0] row_stride,
-    output wire [   `CSW_MAX_PAIRS*(LANES+1)*`CSW_K_WIDTH-1:0] lane_offsets,
-    output wire [                              `CSW_MAX_PAIRS*8-1:0] pair_bases
+    input  wire                                             clk,
+    input  wire                                             rst_n,
+    input  wire                                             start,
+    input  wire [                  $clog2(SHARED_BINS)-1:0] value_bins,
+    input  wire [                     `CSW_COUNT_WIDTH-1:0] tiles_x,
+    input  wire [                       `CSW_DIM_WIDTH-1:0] tile_width,
+    input  wire [                                      6:0] size,
+    input  wire [                                      5:0] half_size,
+    input  wire [          `CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] k2,
+    output wire                                             busy,
+    output wire                                             done,
+    output wire [        (LANES+1)*$clog2(SHARED_BINS)-1:0] bin_multiples,
+    output wire [                                LANES-1:0] boundary_pattern,
+    output wire [                      $clog2(LANES+1)-1:0] tile_quotient,
+    output wire [                      $clog2(LANES+1)-1:0] tile_remainder,
+    output wire [                       `CSW_DIM_WIDTH-1:0] tile_width_less_remainder,
+    output wire [                  $clog2(SHARED_BINS)-1:0] row_stride,
+    output wire [`CSW_MAX_PAIRS*(LANES+1)*`CSW_K_WIDTH-1:0] lane_offsets,
+    output wire [                     `CSW_MAX_PAIRS*8-1:0] pair_bases
 );
 
   localparam BIN_INDEX_WIDTH = $clog2(SHARED_BINS);
@@ -36,27 +36,27 @@ module csw_index_setup #(
   localparam DIGITS = (`CSW_COUNT_WIDTH + 1) / 2;
   localparam POSITION_WIDTH = `CSW_DIM_WIDTH + 1;
 
-  reg                       busy_reg;
-  reg [  COUNTER_WIDTH-1:0] step_reg;
+  reg busy_reg;
+  reg [COUNTER_WIDTH-1:0] step_reg;
 
   // TILE CONSTANTS
-  reg [BIN_INDEX_WIDTH-1:0] multiple_reg                                 [0:LANES];
+  reg [BIN_INDEX_WIDTH-1:0] multiple_reg[0:LANES];
   reg [BIN_INDEX_WIDTH-1:0] multiple_sum_reg;
-  reg [          LANES-1:0] pattern_reg;
-  reg [ POSITION_WIDTH-1:0] position_reg;
-  reg [     STEP_WIDTH-1:0] quotient_reg;
-  reg [     STEP_WIDTH-1:0] remainder_reg;
+  reg [LANES-1:0] pattern_reg;
+  reg [POSITION_WIDTH-1:0] position_reg;
+  reg [STEP_WIDTH-1:0] quotient_reg;
+  reg [STEP_WIDTH-1:0] remainder_reg;
   reg [`CSW_DIM_WIDTH-1:0] width_less_remainder_reg;
   reg [BIN_INDEX_WIDTH-1:0] triple_bins_reg;
   reg [BIN_INDEX_WIDTH-1:0] row_stride_reg;
 
   // PHASE CONSTANTS
-  reg [        K_WIDTH-1:0] offset_reg                                   [0:PAIRS*(LANES+1)-1];
-  reg [        K_WIDTH-1:0] offset_sum_reg                               [0:PAIRS-1];
-  reg [                7:0] pair_base_reg                                [0:PAIRS-1];
-  reg [                7:0] pair_base_sum_reg;
+  reg [K_WIDTH-1:0] offset_reg[0:PAIRS*(LANES+1)-1];
+  reg [K_WIDTH-1:0] offset_sum_reg[0:PAIRS-1];
+  reg [7:0] pair_base_reg[0:PAIRS-1];
+  reg [7:0] pair_base_sum_reg;
 
-  wire                      last_step = (step_reg == SETUP_STEPS[COUNTER_WIDTH-1:0] - 1'b1);
+  wire last_step = (step_reg == SETUP_STEPS[COUNTER_WIDTH-1:0] - 1'b1);
 
   assign busy = busy_reg;
   assign done = busy_reg && last_step;
@@ -97,8 +97,8 @@ module csw_index_setup #(
 
   // RADIX-4 DIGIT OF TILES_X
   wire [2*DIGITS-1:0] tiles_x_padded = {{(2 * DIGITS - `CSW_COUNT_WIDTH) {1'b0}}, tiles_x};
-  reg  [         1:0] digit;
-  reg  [BIN_INDEX_WIDTH-1:0] digit_multiple;
+  reg [1:0] digit;
+  reg [BIN_INDEX_WIDTH-1:0] digit_multiple;
   integer d;
   always @* begin
     digit = 2'd0;

@@ -4,39 +4,39 @@ module csw_index_checker #(
     parameter LANES = 16,
     parameter SHARED_BINS = 4096
 ) (
-    input wire                                  clk,
-    input wire                                  rst_n,
-    input wire                                  job_push,
-    input wire                                  job_ready,
-    input wire                                  grp_valid,
-    input wire                                  grp_ready,
-    input wire                                  grp_marker,
-    input wire                                  grp_read_error,
-    input wire [    LANES*`CSW_PIXEL_WIDTH-1:0] grp_pixels,
-    input wire [                     LANES-1:0] grp_lane_valid,
+    input wire                                 clk,
+    input wire                                 rst_n,
+    input wire                                 job_push,
+    input wire                                 job_ready,
+    input wire                                 grp_valid,
+    input wire                                 grp_ready,
+    input wire                                 grp_marker,
+    input wire                                 grp_read_error,
+    input wire [   LANES*`CSW_PIXEL_WIDTH-1:0] grp_pixels,
+    input wire [                    LANES-1:0] grp_lane_valid,
     input wire [           `CSW_DIM_WIDTH-1:0] grp_row,
     input wire [           `CSW_DIM_WIDTH-1:0] grp_column,
-    input wire                                  upd_valid,
-    input wire                                  upd_ready,
-    input wire                                  upd_marker,
-    input wire                                  upd_read_error,
-    input wire [                     LANES-1:0] upd_lane_valid,
-    input wire [                   2*LANES-1:0] upd_side,
+    input wire                                 upd_valid,
+    input wire                                 upd_ready,
+    input wire                                 upd_marker,
+    input wire                                 upd_read_error,
+    input wire [                    LANES-1:0] upd_lane_valid,
+    input wire [                  2*LANES-1:0] upd_side,
     input wire [LANES*$clog2(SHARED_BINS)-1:0] upd_bin,
-    input wire [   LANES*`CSW_WEIGHT_WIDTH-1:0] upd_weight,
-    input wire                                  ctx_valid,
-    input wire                                  ctx_pop,
-    input wire [                           1:0] ctx_count,
-    input wire [                           1:0] state_reg,
-    input wire                                  setup_busy,
-    input wire                                  setup_start,
-    input wire                                  s1_data,
-    input wire                                  s2_data,
-    input wire                                  s3_data,
-    input wire                                  cfg_spectral_reg,
-    input wire                                  run_empty_reg,
-    input wire [ $clog2(`CSW_MAX_PAIRS)-1:0] pair_reg,
-    input wire [ $clog2(`CSW_MAX_PAIRS)-1:0] cfg_last_pair_reg
+    input wire [  LANES*`CSW_WEIGHT_WIDTH-1:0] upd_weight,
+    input wire                                 ctx_valid,
+    input wire                                 ctx_pop,
+    input wire [                          1:0] ctx_count,
+    input wire [                          1:0] state_reg,
+    input wire                                 setup_busy,
+    input wire                                 setup_start,
+    input wire                                 s1_data,
+    input wire                                 s2_data,
+    input wire                                 s3_data,
+    input wire                                 cfg_spectral_reg,
+    input wire                                 run_empty_reg,
+    input wire [   $clog2(`CSW_MAX_PAIRS)-1:0] pair_reg,
+    input wire [   $clog2(`CSW_MAX_PAIRS)-1:0] cfg_last_pair_reg
 );
 
   localparam STATE_IDLE = 2'd0;
@@ -45,10 +45,10 @@ module csw_index_checker #(
   localparam WEIGHT_WIDTH = `CSW_WEIGHT_WIDTH;
 
   wire [2*LANES-1:0] side_pairs = upd_side;
-  wire [LANES-1:0] side_lo;
-  wire [LANES-1:0] side_hi;
-  wire [LANES-1:0] weight_min;
-  wire [LANES-1:0] side_weight_bad;
+  wire [  LANES-1:0] side_lo;
+  wire [  LANES-1:0] side_hi;
+  wire [  LANES-1:0] weight_min;
+  wire [  LANES-1:0] side_weight_bad;
   genvar l;
   generate
     for (l = 0; l < LANES; l = l + 1) begin : g_lane
@@ -65,15 +65,15 @@ module csw_index_checker #(
   upd_hold :
   assert property (@(posedge clk) disable iff (!rst_n) upd_valid && !upd_ready |=> upd_valid);
   upd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      upd_valid && !upd_ready |=> $stable({upd_marker, upd_read_error, upd_lane_valid, upd_side,
-                                          upd_bin, upd_weight}));
+  assert property (@(posedge clk) disable iff (!rst_n) upd_valid && !upd_ready |=> $stable(
+      {upd_marker, upd_read_error, upd_lane_valid, upd_side, upd_bin, upd_weight}
+  ));
   grp_hold :
   assert property (@(posedge clk) disable iff (!rst_n) grp_valid && !grp_ready |=> grp_valid);
   grp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grp_valid && !grp_ready |=> $stable({grp_marker, grp_read_error, grp_pixels,
-                                          grp_lane_valid, grp_row, grp_column}));
+  assert property (@(posedge clk) disable iff (!rst_n) grp_valid && !grp_ready |=> $stable(
+      {grp_marker, grp_read_error, grp_pixels, grp_lane_valid, grp_row, grp_column}
+  ));
 
   // CONTEXT FIFO
   ctx_no_overflow :

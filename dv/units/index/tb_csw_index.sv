@@ -22,37 +22,37 @@ module tb;
   always #1.302 clk = !clk;
 
   // DUT PORTS
-  reg                                   job_push = 1'b0;
-  reg                                   job_empty = 1'b0;
-  reg                                   job_mode = 1'b0;
-  reg  [          `CSW_SHIFT_WIDTH-1:0] job_shift = '0;
-  reg  [         `CSW_OFFSET_WIDTH-1:0] job_offset = '0;
-  reg  [          `CSW_COUNT_WIDTH-1:0] job_bins = '0;
-  reg  [          `CSW_COUNT_WIDTH-1:0] job_tiles_x = '0;
-  reg  [          `CSW_COUNT_WIDTH-1:0] job_tiles_y = '0;
-  reg  [            `CSW_DIM_WIDTH-1:0] job_tile_width = '0;
-  reg  [            `CSW_DIM_WIDTH-1:0] job_tile_height = '0;
-  reg  [            `CSW_DIM_WIDTH-1:0] job_width = '0;
-  reg  [          `CSW_PAIRS_WIDTH-1:0] job_pairs = '0;
-  reg  [             PAIRS*K_WIDTH-1:0] job_k1 = '0;
-  reg  [             PAIRS*K_WIDTH-1:0] job_k2 = '0;
-  wire                                  job_ready;
-  reg                                   grp_valid = 1'b0;
-  wire                                  grp_ready;
-  reg                                   grp_marker = 1'b0;
-  reg                                   grp_read_error = 1'b0;
-  reg  [         LANES*PIXEL_WIDTH-1:0] grp_pixels = '0;
-  reg  [                     LANES-1:0] grp_lane_valid = '0;
-  reg  [            `CSW_DIM_WIDTH-1:0] grp_row = '0;
-  reg  [            `CSW_DIM_WIDTH-1:0] grp_column = '0;
-  wire                                  upd_valid;
-  reg                                   upd_ready = 1'b0;
-  wire                                  upd_marker;
-  wire                                  upd_read_error;
-  wire [                     LANES-1:0] upd_lane_valid;
-  wire [                   2*LANES-1:0] upd_side;
-  wire [     LANES*BIN_INDEX_WIDTH-1:0] upd_bin;
-  wire [        LANES*WEIGHT_WIDTH-1:0] upd_weight;
+  reg                              job_push = 1'b0;
+  reg                              job_empty = 1'b0;
+  reg                              job_mode = 1'b0;
+  reg  [     `CSW_SHIFT_WIDTH-1:0] job_shift = '0;
+  reg  [    `CSW_OFFSET_WIDTH-1:0] job_offset = '0;
+  reg  [     `CSW_COUNT_WIDTH-1:0] job_bins = '0;
+  reg  [     `CSW_COUNT_WIDTH-1:0] job_tiles_x = '0;
+  reg  [     `CSW_COUNT_WIDTH-1:0] job_tiles_y = '0;
+  reg  [       `CSW_DIM_WIDTH-1:0] job_tile_width = '0;
+  reg  [       `CSW_DIM_WIDTH-1:0] job_tile_height = '0;
+  reg  [       `CSW_DIM_WIDTH-1:0] job_width = '0;
+  reg  [     `CSW_PAIRS_WIDTH-1:0] job_pairs = '0;
+  reg  [        PAIRS*K_WIDTH-1:0] job_k1 = '0;
+  reg  [        PAIRS*K_WIDTH-1:0] job_k2 = '0;
+  wire                             job_ready;
+  reg                              grp_valid = 1'b0;
+  wire                             grp_ready;
+  reg                              grp_marker = 1'b0;
+  reg                              grp_read_error = 1'b0;
+  reg  [    LANES*PIXEL_WIDTH-1:0] grp_pixels = '0;
+  reg  [                LANES-1:0] grp_lane_valid = '0;
+  reg  [       `CSW_DIM_WIDTH-1:0] grp_row = '0;
+  reg  [       `CSW_DIM_WIDTH-1:0] grp_column = '0;
+  wire                             upd_valid;
+  reg                              upd_ready = 1'b0;
+  wire                             upd_marker;
+  wire                             upd_read_error;
+  wire [                LANES-1:0] upd_lane_valid;
+  wire [              2*LANES-1:0] upd_side;
+  wire [LANES*BIN_INDEX_WIDTH-1:0] upd_bin;
+  wire [   LANES*WEIGHT_WIDTH-1:0] upd_weight;
 
   csw_index #(
       .LANES(LANES),
@@ -260,8 +260,8 @@ module tb;
     return (a < b) ? a : b;
   endfunction
 
-  function automatic void model_histogram(index_job job, int row, int column,
-                                          int pixels[LANES], bit valid[LANES]);
+  function automatic void model_histogram(index_job job, int row, int column, int pixels[LANES],
+                                          bit valid[LANES]);
     index_beat beat = new();
     int d;
     int v;
@@ -291,8 +291,8 @@ module tb;
     expected.push_back(beat);
   endfunction
 
-  function automatic void model_spectral(index_job job, int row, int column,
-                                         int pixels[LANES], bit valid[LANES]);
+  function automatic void model_spectral(index_job job, int row, int column, int pixels[LANES],
+                                         bit valid[LANES]);
     int half = job.width / 2;
     int phase;
     for (int j = 0; j < job.pairs; j++) begin
@@ -345,14 +345,14 @@ module tb;
     end
     @(negedge clk);
     job_push = 1'b0;
-    job_k1 = {PAIRS * K_WIDTH{1'b1}};
-    job_k2 = {PAIRS * K_WIDTH{1'b1}};
+    job_k1   = {PAIRS * K_WIDTH{1'b1}};
+    job_k2   = {PAIRS * K_WIDTH{1'b1}};
     job_box.put(job);
   endtask
 
   // GROUP DRIVER
-  task automatic send_group(bit marker, bit read_error, int row, int column,
-                            int pixels[LANES], bit valid[LANES]);
+  task automatic send_group(bit marker, bit read_error, int row, int column, int pixels[LANES],
+                            bit valid[LANES]);
     if (THROUGHPUT == 0) repeat (($urandom % 4 == 0) ? pick(1, 3) : 0) @(negedge clk);
     grp_valid = 1'b1;
     grp_marker = marker;
@@ -410,7 +410,7 @@ module tb;
       end
     end
     for (int l = 0; l < LANES; l++) begin
-      valid[l] = 0;
+      valid[l]  = 0;
       pixels[l] = $urandom & 16'hffff;
     end
     model_marker(job.read_error);
@@ -519,9 +519,9 @@ module tb;
       job_list[0].height = 6;
       job_list[0].tile_width = 3;
       job_list.push_back(make_histogram(1));
-      job_list[1].width = 16 * LANES;
+      job_list[1].width  = 16 * LANES;
       job_list[1].height = 3;
-      job_list[1].flat = 1;
+      job_list[1].flat   = 1;
       job_list.push_back(make_spectral(64));
       job_list[2].pairs = 8;
       job_list.push_back(make_spectral(6));
@@ -542,8 +542,11 @@ module tb;
     if (THROUGHPUT == 0) job_list.shuffle();
     foreach (job_list[i]) begin
       job_list[i].read_error = (THROUGHPUT == 0) && ($urandom % 6 == 0);
-      job_list[i].groups_kept = pick(0, ((job_list[i].width + LANES - 1) / LANES) *
-                                        (job_list[i].height > 0 ? job_list[i].height : 1));
+      job_list[i].groups_kept = pick(
+          0,
+          ((job_list[i].width + LANES - 1) / LANES) *
+                                        (job_list[i].height > 0 ? job_list[i].height : 1)
+      );
       job_list[i].lanes_kept = pick(0, LANES - 1);
     end
     job_count = job_list.size();
