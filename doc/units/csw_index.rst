@@ -153,7 +153,10 @@ backpressure, in both builds:
   pairs including (0, 0) and pairs that share a factor with M, with junk in
   the unused histogram fields;
 * ``index-throughput-*``: no gaps and no backpressure; checks one group a
-  cycle in histogram jobs and one every P cycles in spectral jobs.
+  cycle in histogram jobs and one every P cycles in spectral jobs;
+* ``index-reset-*``: reset with two beats held by backpressure and a group
+  pending, no valid or ready during reset, a job pushed in the first cycle
+  after it, then random histogram jobs.
 
 The bound checker asserts the handshakes, the context FIFO, the job states
 and the beat invariants (no lanes on a marker, read error only on a marker,

@@ -7,7 +7,8 @@ module tb;
   parameter SHARED_BINS = 4096;
   parameter SPECTRAL = 0;  // 0 histogram and empty jobs, 1 spectral jobs
   parameter JOBS = 60;
-  parameter THROUGHPUT = 0;  // 1: no gaps, no backpressure, rate checked per job
+  parameter THROUGHPUT = 0;
+  parameter RESET = 0;  // 1: reset in mid-traffic, then a push in the first cycle after it  // 1: no gaps, no backpressure, rate checked per job
   parameter MAX_CYCLES = 3000000;
 
   localparam BIN_INDEX_WIDTH = $clog2(SHARED_BINS);
@@ -324,8 +325,13 @@ module tb;
   endfunction
 
   // DISPATCH
+  bit hold_ready = 0;
+  bit push_now = 0;
+  bit queue_jobs = 1;
+
   task automatic dispatch(index_job job);
-    repeat (pick(0, 3)) @(negedge clk);
+    if (!push_now) repeat (pick(0, 3)) @(negedge clk);
+    push_now = 0;
     while (!job_ready) @(negedge clk);
     job_push = 1'b1;
     job_empty = job.empty;
@@ -347,7 +353,7 @@ module tb;
     job_push = 1'b0;
     job_k1   = {PAIRS * K_WIDTH{1'b1}};
     job_k2   = {PAIRS * K_WIDTH{1'b1}};
-    job_box.put(job);
+    if (queue_jobs) job_box.put(job);
   endtask
 
   // GROUP DRIVER
@@ -443,7 +449,7 @@ module tb;
   int ready_percent = 70;
   always @(negedge clk) begin
     if ($urandom % 500 == 0) ready_percent = ($urandom % 2) ? 100 : pick(10, 90);
-    upd_ready = rst_n && ((THROUGHPUT != 0) || (($urandom % 100) < ready_percent));
+    upd_ready = rst_n && !hold_ready && ((THROUGHPUT != 0) || (($urandom % 100) < ready_percent));
   end
 
   // MONITOR
@@ -511,8 +517,49 @@ module tb;
   initial begin : g_main
     index_job job;
     int job_count;
+    int pixels[LANES];
+    bit valid[LANES];
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    if (RESET != 0) begin
+      // two groups of a job held by backpressure, a third pending, then reset
+      hold_ready = 1;
+      queue_jobs = 0;
+      job = make_histogram(1);
+      job.width = 8 * LANES;
+      job.height = 4;
+      dispatch(job);
+      dispatch(make_spectral(8));
+      for (int l = 0; l < LANES; l++) begin
+        pixels[l] = $urandom & 16'hffff;
+        valid[l]  = 1;
+      end
+      for (int g = 0; g < 2; g++) send_group(0, 0, 0, g * LANES, pixels, valid);
+      repeat (3) @(negedge clk);
+      grp_valid = 1'b1;
+      grp_marker = 1'b0;
+      grp_row = 0;
+      grp_column = 2 * LANES;
+      rst_n = 1'b0;
+      repeat (4) begin
+        @(posedge clk);
+        #0.1;
+        if (upd_valid !== 1'b0 || grp_ready !== 1'b0) begin
+          $display("tb: upd_valid %b grp_ready %b during reset", upd_valid, grp_ready);
+          errors++;
+        end
+      end
+      @(negedge clk);
+      grp_valid = 1'b0;
+      hold_ready = 0;
+      queue_jobs = 1;
+      rst_n = 1'b1;
+      push_now = 1;
+      if (job_ready !== 1'b1) begin
+        $display("tb: job_ready low in the first cycle after reset");
+        errors++;
+      end
+    end
     if (THROUGHPUT != 0) begin
       job_list.push_back(make_histogram(2));
       job_list[0].width = 8 * LANES + 5;
