@@ -1,6 +1,9 @@
-# Synthesis of one build for ASAP7 at the slow corner, with timing and area reports.
-# usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR
-lassign $argv top file_list sdc out_dir
+# Synthesis of one build or one unit for ASAP7 at the slow corner, with timing and area reports.
+# usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [NAME=VALUE ..]
+# The NAME=VALUE words override parameters of TOP, so that a unit can be built
+# alone with the parameters one build gives it. A file list may hold -f, +incdir+
+# and -y lines; a -y folder is searched for modules by file name.
+set parameters [lassign $argv top file_list sdc out_dir]
 file mkdir $out_dir
 
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -14,44 +17,53 @@ set libs [list \
 read_liberty $libs
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
+# FILE LIST
 set sources [list]
 set includes [list]
-set handle [open $file_list]
-foreach line [split [read $handle] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line]} { continue }
-  if {[string match "+incdir+*" $line]} {
-    lappend includes [string range $line 8 end]
-  } elseif {[string match "-f *" $line]} {
-    set nested [open [string range $line 3 end]]
-    foreach inner [split [read $nested] "\n"] {
-      set inner [string trim $inner]
-      if {$inner eq ""} { continue }
-      if {[string match "+incdir+*" $inner]} {
-        lappend includes [string range $inner 8 end]
-      } else {
-        lappend sources $inner
-      }
+set library_dirs [list]
+proc read_file_list {path} {
+  upvar #0 sources sources includes includes library_dirs library_dirs
+  set handle [open $path]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  foreach line $lines {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} { continue }
+    if {[string match "+incdir+*" $line]} {
+      lappend includes [string range $line 8 end]
+    } elseif {[string match "-f *" $line]} {
+      read_file_list [string trim [string range $line 3 end]]
+    } elseif {[string match "-y *" $line]} {
+      lappend library_dirs [string trim [string range $line 3 end]]
+    } else {
+      if {![file exists $line]} { error "missing source $line in $path" }
+      lappend sources $line
     }
-    close $nested
-  } else {
-    lappend sources $line
   }
 }
-close $handle
+read_file_list $file_list
 
-set include_args [list]
-foreach dir $includes { lappend include_args -include $dir }
+set read_args [list]
+foreach dir $includes { lappend read_args -include $dir }
+foreach dir $library_dirs { lappend read_args -library_dir $dir }
+foreach parameter $parameters { lappend read_args -parameter $parameter }
+
+# SYNTHESIS
 set_design_rules -same_polarity
-read_rtl -top $top {*}$include_args {*}$sources
+read_rtl -top $top {*}$read_args {*}$sources
 read_sdc $sdc
 synthesize -effort high -goal speed
 
+# REPORTS
+# Every timing report is taken at the constrained period (-as_given), so a
+# missed clock never shows as a relaxed one.
 write_verilog $out_dir/$top.v
-report_wns -max > $out_dir/wns.rpt
-report_worst_slack -max > $out_dir/worst_slack.rpt
-report_tns -max > $out_dir/tns.rpt
-report_checks -path_count 20 -group_path_count 20 > $out_dir/timing.rpt
+report_wns -max -as_given > $out_dir/wns.rpt
+report_worst_slack -max -as_given > $out_dir/worst_slack.rpt
+report_tns -max -as_given > $out_dir/tns.rpt
+report_checks -path_count 20 -group_path_count 20 -as_given > $out_dir/timing.rpt
+report_checks -path_count 200 -format end -as_given > $out_dir/endpoints.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_memories > $out_dir/memories.rpt
 stat > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt

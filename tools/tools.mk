@@ -12,8 +12,9 @@ SIM_TOP := --top
 elab_design = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) -f $(2)
 
 # SYNTHESIS, LAYOUT AND EQUIVALENCE
-# $(call synth_design,TOP,FILE_LIST,SDC,OUT_DIR): netlist and reports at the slow corner
-synth_design = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) > $(4)/synth.log 2>&1
+# $(call synth_design,TOP,FILE_LIST,SDC,OUT_DIR[,NAME=VALUE ..]): netlist and reports at the
+# slow corner, with the parameters of TOP overridden by the optional fifth argument
+synth_design = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) > $(4)/synth.log 2>&1
 PNR_EXE := /usr/local/bin/laypnr
 EQUIV := eqcheck
 
