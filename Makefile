@@ -54,14 +54,52 @@ elab:
 	@echo "elab passed"
 
 # SYNTHESIS (outside continuous integration)
+# With SYNTH_UNITS set, each unit is built alone with the parameters that the
+# top level gives it in each build, for example
+#   make synth SYNTH_UNITS="csw_bins csw_out" SYNTH_BUILDS=large
 SYNTH_BUILDS ?= large small
+SYNTH_UNITS ?=
+SYNTH_SDC := syn/csw_hist.sdc
+SYNTH_VALUES_large := LANES=16 AXI_DATA_WIDTH=256 SHARED_BINS=4096 BANKS=16 PRIV_BINS=256
+SYNTH_VALUES_small := LANES=4 AXI_DATA_WIDTH=64 SHARED_BINS=1024 BANKS=8 PRIV_BINS=64
+SYNTH_PARAMS_csw_regs := LANES AXI_DATA_WIDTH SHARED_BINS BANKS PRIV_BINS
+SYNTH_PARAMS_csw_fetch := LANES AXI_DATA_WIDTH
+SYNTH_PARAMS_csw_index := LANES SHARED_BINS
+SYNTH_PARAMS_csw_private := LANES SHARED_BINS PRIV_BINS
+SYNTH_PARAMS_csw_conflict := LANES SHARED_BINS BANKS
+SYNTH_PARAMS_csw_bins := LANES AXI_DATA_WIDTH SHARED_BINS BANKS
+SYNTH_PARAMS_csw_out := AXI_DATA_WIDTH SHARED_BINS
+synth_values = $(filter $(addsuffix =%,$(SYNTH_PARAMS_$(1))),$(SYNTH_VALUES_$(2)))
+SYNTH_RUNS := $(foreach unit,$(SYNTH_UNITS),$(addprefix synth-$(unit).,$(SYNTH_BUILDS)))
+
 synth:
-	@for build in $(SYNTH_BUILDS); do \
+ifeq ($(strip $(SYNTH_UNITS)),)
+	@status=0; \
+	for build in $(SYNTH_BUILDS); do \
 	  mkdir -p $(BUILD)/synth/$$build; \
 	  echo "synth $$build"; \
-	  $(call synth_design,csw_hist_$$build,rtl/$$build.f,syn/csw_hist.sdc,$(BUILD)/synth/$$build) || exit 1; \
-	  syn/summary.sh $(BUILD)/synth/$$build || exit 1; \
-	done
+	  $(call synth_design,csw_hist_$$build,rtl/$$build.f,$(SYNTH_SDC),$(BUILD)/synth/$$build) \
+	    || { echo "synthesis of $$build failed, see $(BUILD)/synth/$$build/synth.log"; status=1; continue; }; \
+	  syn/summary.sh $(BUILD)/synth/$$build || status=1; \
+	done; \
+	exit $$status
+else
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(SYNTH_RUNS)
+	@status=0; \
+	for run in $(patsubst synth-%,%,$(SYNTH_RUNS)); do \
+	  echo "synth $$run"; \
+	  syn/summary.sh $(BUILD)/synth/units/$$run || status=1; \
+	done; \
+	exit $$status
+endif
+
+# One unit alone, in a folder of its own; its sub-modules are found by file name.
+synth-%:
+	@rm -rf $(BUILD)/synth/units/$*
+	@mkdir -p $(BUILD)/synth/units/$*
+	@printf '+incdir+rtl/include\n-y rtl\n-y rtl/common\nrtl/%s.v\n' $(basename $*) \
+	  > $(BUILD)/synth/units/$*/files.f
+	@$(call synth_design,$(basename $*),$(BUILD)/synth/units/$*/files.f,$(SYNTH_SDC),$(BUILD)/synth/units/$*,$(call synth_values,$(basename $*),$(patsubst .%,%,$(suffix $*))))
 
 # MUTANTS
 # Deliberate test bugs from mutants/table.tsv, each applied to a copy of the repository.

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Print worst slack, cell count and macro count of one synthesis run; fail if a report is missing.
+# Print worst slack, cell count and macro count of one synthesis run, then its worst paths.
+# Fails if a report is missing or unparsed, or if setup slack is negative.
 set -u
 dir=$1
 for report in worst_slack.rpt wns.rpt area.rpt timing.rpt; do
@@ -7,8 +8,15 @@ for report in worst_slack.rpt wns.rpt area.rpt timing.rpt; do
 done
 slack=$(awk '$1 == "worst" && $2 == "slack" {print $3; exit}' "$dir/worst_slack.rpt")
 wns=$(awk '$1 == "wns" {print $2; exit}' "$dir/wns.rpt")
+tns=$(awk '{print $NF; exit}' "$dir/tns.rpt")
 cells=$(awk '$3 == "cells" {print $1; exit}' "$dir/area.rpt")
 macros=$(awk '$3 ~ /^fakeregfile/ {sum += $1} END {print sum + 0}' "$dir/area.rpt")
 [ -n "$slack" ] || { echo "no worst slack in $dir/worst_slack.rpt"; exit 1; }
+[ -n "$wns" ] || { echo "no negative slack figure in $dir/wns.rpt"; exit 1; }
 [ -n "$cells" ] || { echo "no cell count in $dir/area.rpt"; exit 1; }
-echo "worst slack $slack ps, negative slack total $wns ps, cells $cells, macros $macros"
+echo "worst slack $slack ps, worst negative slack $wns ps, total negative slack $tns ps, cells $cells, macros $macros"
+"$(dirname "$0")/paths.sh" "$dir" 5 || exit 1
+if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
+  echo "setup missed at the constrained period"
+  exit 1
+fi
