@@ -538,6 +538,19 @@ package csw_tb_env_pkg;
         jobs.push_back(random_histogram());
       end
       run_jobs(jobs);
+
+      // Interrupt from the sticky CONFIG bit alone
+      begin
+        bit [31:0] status;
+        registers.write_okay(REG_IRQ_ENABLE, 2);
+        read_status(status);
+        if (!status[24] || axil_vif.irq !== 1) csw_log::error($sformatf("no irq with ERROR.CONFIG set, STATUS %h", status));
+        registers.write_okay(REG_ERROR, 32'h2);
+        read_status(status);
+        if (status[24] || axil_vif.irq !== 0) csw_log::error($sformatf("irq stays after ERROR is cleared, STATUS %h", status));
+        registers.write_okay(REG_IRQ_ENABLE, 0);
+        scoreboard.error_base = scoreboard.retired;
+      end
     endtask
 
     task test_read_error();
