@@ -101,6 +101,33 @@ synth-%:
 	  > $(BUILD)/synth/units/$*/files.f
 	@$(call synth_design,$(basename $*),$(BUILD)/synth/units/$*/files.f,$(SYNTH_SDC),$(BUILD)/synth/units/$*,$(call synth_values,$(basename $*),$(patsubst .%,%,$(suffix $*))))
 
+# LAYOUT (outside continuous integration)
+# Past 40,000 cells the layout runs unit by unit from one config and SDC. Each
+# unit is synthesized alone, laid out by the stock flow and then judged.
+PNR_UNITS ?= csw_fetch
+PNR_BUILD ?= large
+PNR_CONFIG := $(CURDIR)/syn/layout/config.mk
+pnr_flow = $(MAKE) --no-print-directory -C $(BUILD)/pnr/$(1).$(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=. OPENROAD_EXE=$(PNR_EXE) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/units/$(1).$(PNR_BUILD)/$(1).v
+pnr:
+	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  echo "pnr $$unit.$(PNR_BUILD)"; \
+	  $(MAKE) --no-print-directory synth-$$unit.$(PNR_BUILD) || { echo "synthesis of $$unit failed"; status=1; continue; }; \
+	  rm -rf $(BUILD)/pnr/$$unit.$(PNR_BUILD); \
+	  mkdir -p $(BUILD)/pnr/$$unit.$(PNR_BUILD); \
+	  $(call pnr_flow,$$unit) finish > $(BUILD)/pnr/$$unit.$(PNR_BUILD)/flow.log 2>&1 \
+	    || { echo "layout of $$unit failed, see $(BUILD)/pnr/$$unit.$(PNR_BUILD)/flow.log"; status=1; continue; }; \
+	  $(call pnr_flow,$$unit) run RUN_SCRIPT=$(CURDIR)/syn/layout/signoff.tcl \
+	    > $(BUILD)/pnr/$$unit.$(PNR_BUILD)/signoff.log 2>&1 \
+	    || { echo "sign-off timing of $$unit failed"; status=1; continue; }; \
+	  syn/layout/check.sh $(BUILD)/pnr/$$unit.$(PNR_BUILD) $$unit || status=1; \
+	done; \
+	echo "equivalence of the routed netlists: not run by this target, so the layout is not signed off"; status=1; \
+	exit $$status
+
 # MUTANTS
 # Deliberate test bugs from mutants/table.tsv, each applied to a copy of the repository.
 mutants:

@@ -1,0 +1,31 @@
+# One config for every unit. The make target sets DESIGN_NAME, SYNTH_NETLIST_FILES
+# and WORK_HOME on the command line.
+export PLATFORM = asap7
+export DESIGN_NAME ?= csw_fetch
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../csw_hist.sdc)
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# The register file has one timing view, so it serves both corners.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# TIMING REPAIR
+# Hold is repaired to a 20 ps margin, because routing takes back a few
+# picoseconds of the margin that placement leaves.
+export HOLD_SLACK_MARGIN = 20
+
+# FLOORPLAN
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# The reset net is buffered by the layout, so it is timed with the other inputs.
+export CSW_TIME_RESET = 1
