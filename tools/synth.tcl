@@ -52,7 +52,7 @@ foreach parameter $parameters { lappend read_args -parameter $parameter }
 set_design_rules -same_polarity
 read_rtl -top $top {*}$read_args {*}$sources
 read_sdc $sdc
-synthesize -effort high -goal speed
+synthesize -effort high -goal speed -stages $out_dir/stages
 
 # REPORTS
 # Every timing report is taken at the constrained period (-as_given), so a

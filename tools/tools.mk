@@ -17,6 +17,9 @@ elab_design = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) -f $
 synth_design = gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) $(5) > $(4)/synth.log 2>&1
 PNR_EXE := /usr/local/bin/laypnr
 EQUIV := eqcheck
+# $(call equiv_check,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR[,NAME=VALUE ..]): exit 0 only when
+# the netlist is proved equal to the RTL
+equiv_check = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
 
 # Tools the per-landing checks need
 TOOL_COMMANDS := poppy gatesyn

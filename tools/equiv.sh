@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# Prove a synthesized or routed netlist equal to its RTL with eqcheck.
+# usage: tools/equiv.sh TOP FILE_LIST NETLIST STAGES_DIR WORK_DIR [NAME=VALUE ..]
+# Only exit 0 is a pass: 1 is a difference, and 2 or more is no answer.
+set -u
+top=$1
+file_list=$2
+netlist=$3
+stages=$4
+work=$5
+shift 5
+
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/fakeregfile_128x64.lib"
+)
+
+[ -s "$netlist" ] || { echo "missing netlist $netlist"; exit 5; }
+[ -d "$stages" ] || { echo "missing synthesis stages $stages"; exit 5; }
+
+# eqcheck refuses inputs in its working folder and paths through links, so
+# the inputs go one folder below a real working folder.
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+cp "$netlist" "$work/in/net.v"
+cp -r "$stages" "$work/in/stages"
+
+parameters=()
+for parameter in "$@"; do parameters+=(-G "$parameter"); done
+gatesyn ref --top "$top" --lib "$lib_dir/fakeregfile_128x64.lib" "${parameters[@]}" \
+  -f "$file_list" -o "$work/in/ref.v" --findings "$work/findings.txt" > "$work/ref.log" 2>&1 \
+  || { echo "reference of $top not written, see $work/ref.log"; exit 4; }
+[ -f "$work/in/ref.v.boxes" ] || : > "$work/in/ref.v.boxes"
+
+lib_list=$(printf "'%s', " "${libs[@]}")
+cat > "$work/job.yaml" <<EOF
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${lib_list%, }]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: 900
+report_json: 'report.json'
+log_file: 'equiv.log'
+EOF
+
+cd "$work" && eqcheck --config job.yaml > run.log 2>&1
+status=$?
+tail -n 5 run.log
+exit $status
