@@ -103,29 +103,38 @@ synth-%:
 
 # LAYOUT (outside continuous integration)
 # Past 40,000 cells the layout runs unit by unit from one config and SDC. Each
-# unit is synthesized alone, laid out by the stock flow and then judged.
+# unit is synthesized alone, laid out by the stock flow, timed at both corners,
+# checked for routing, and its routed netlist is proved equal to the RTL.
 PNR_UNITS ?= csw_fetch
 PNR_BUILD ?= large
 PNR_CONFIG := $(CURDIR)/syn/layout/config.mk
-pnr_flow = $(MAKE) --no-print-directory -C $(BUILD)/pnr/$(1).$(PNR_BUILD) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) WORK_HOME=. OPENROAD_EXE=$(PNR_EXE) \
-  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/units/$(1).$(PNR_BUILD)/$(1).v
+pnr_flow = $(MAKE) --no-print-directory -C $(BUILD)/pnr/$(1) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(basename $(1)) WORK_HOME=. OPENROAD_EXE=$(PNR_EXE) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/units/$(1)/$(basename $(1)).v
+
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
 	@status=0; \
 	for unit in $(PNR_UNITS); do \
-	  echo "pnr $$unit.$(PNR_BUILD)"; \
-	  $(MAKE) --no-print-directory synth-$$unit.$(PNR_BUILD) || { echo "synthesis of $$unit failed"; status=1; continue; }; \
-	  rm -rf $(BUILD)/pnr/$$unit.$(PNR_BUILD); \
-	  mkdir -p $(BUILD)/pnr/$$unit.$(PNR_BUILD); \
-	  $(call pnr_flow,$$unit) finish > $(BUILD)/pnr/$$unit.$(PNR_BUILD)/flow.log 2>&1 \
-	    || { echo "layout of $$unit failed, see $(BUILD)/pnr/$$unit.$(PNR_BUILD)/flow.log"; status=1; continue; }; \
-	  $(call pnr_flow,$$unit) run RUN_SCRIPT=$(CURDIR)/syn/layout/signoff.tcl \
-	    > $(BUILD)/pnr/$$unit.$(PNR_BUILD)/signoff.log 2>&1 \
-	    || { echo "sign-off timing of $$unit failed"; status=1; continue; }; \
-	  syn/layout/check.sh $(BUILD)/pnr/$$unit.$(PNR_BUILD) $$unit || status=1; \
+	  $(MAKE) --no-print-directory pnr-$$unit.$(PNR_BUILD) || status=1; \
 	done; \
-	echo "equivalence of the routed netlists: not run by this target, so the layout is not signed off"; status=1; \
+	exit $$status
+
+pnr-%:
+	@echo "pnr $*"
+	@$(MAKE) --no-print-directory synth-$* || { echo "synthesis of $* failed"; exit 1; }
+	@rm -rf $(BUILD)/pnr/$*
+	@mkdir -p $(BUILD)/pnr/$*
+	@$(call pnr_flow,$*) finish > $(BUILD)/pnr/$*/flow.log 2>&1 \
+	  || { echo "layout of $* failed, see $(BUILD)/pnr/$*/flow.log"; exit 1; }
+	@$(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/layout/signoff.tcl > $(BUILD)/pnr/$*/signoff.log 2>&1 \
+	  || { echo "sign-off timing of $* failed, see $(BUILD)/pnr/$*/signoff.log"; exit 1; }
+	@status=0; \
+	syn/layout/check.sh $(BUILD)/pnr/$* $(basename $*) || status=1; \
+	$(call equiv_check,$(basename $*),$(BUILD)/synth/units/$*/files.f,$(BUILD)/pnr/$*/results/asap7/$(basename $*)/base/6_final.v,$(BUILD)/synth/units/$*/stages,$(BUILD)/pnr/$*/equiv,$(call synth_values,$(basename $*),$(patsubst .%,%,$(suffix $*)))) \
+	  > $(BUILD)/pnr/$*/equiv.log 2>&1 \
+	  && echo "routed netlist equal to the RTL" \
+	  || { echo "routed netlist not proved equal to the RTL, see $(BUILD)/pnr/$*/equiv"; status=1; }; \
 	exit $$status
 
 # MUTANTS
