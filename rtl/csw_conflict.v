@@ -53,17 +53,14 @@ module csw_conflict #(
   localparam ENTRY_READ_ERROR = ENTRY_WIDTH - 2;
   localparam ENTRY_SET = ENTRY_WIDTH - 3;
 
-  integer                   lane;
-  integer                   other;
-  integer                   bank;
 
   // INPUT SKID
   // Ready comes from a register so that the replay decision never reaches the upstream unit.
-  reg                       open_reg;
-  wire                      input_ready;
-  wire                      a_valid;
-  wire    [INPUT_WIDTH-1:0] a_data;
-  wire                      a_free;
+  reg                    open_reg;
+  wire                   input_ready;
+  wire                   a_valid;
+  wire [INPUT_WIDTH-1:0] a_data;
+  wire                   a_free;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -103,7 +100,10 @@ module csw_conflict #(
   reg  [          LANES*LANES-1:0] same_group;
   reg  [                LANES-1:0] a_head;
 
-  always @* begin
+  always @* begin : compare
+    integer lane;
+    integer other;
+
     same_group = {LANES * LANES{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (other = lane + 1; other < LANES; other = other + 1) begin
@@ -116,7 +116,10 @@ module csw_conflict #(
     end
   end
 
-  always @* begin
+  always @* begin : head
+    integer lane;
+    integer other;
+
     a_head = a_lanes;
     for (other = 0; other < LANES; other = other + 1) begin
       for (lane = 0; lane < other; lane = lane + 1) begin
@@ -137,7 +140,10 @@ module csw_conflict #(
   reg [      MERGE_WIDTH-1:0] operand;
   reg [      MERGE_WIDTH-2:0] majority;  // the top carry falls off
 
-  always @* begin
+  always @* begin : carry_save
+    integer lane;
+    integer other;
+
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       partial_sum = {
         {(MERGE_WIDTH - UPDATE_WIDTH) {a_weight[lane*UPDATE_WIDTH+UPDATE_WIDTH-1]}},
@@ -202,7 +208,9 @@ module csw_conflict #(
   reg [           LANES*LANES-1:0] b_below;
   reg [           MERGE_WIDTH-1:0] merged;
 
-  always @* begin
+  always @* begin : merge
+    integer lane;
+
     b_keep = {LANES{1'b0}};
     b_side_valid = 2'b00;
     b_side_weight = {2 * MERGE_WIDTH{1'b0}};
@@ -232,7 +240,10 @@ module csw_conflict #(
   end
 
   // Bit l*LANES+k, k < l: lanes k and l go to one bank.
-  always @* begin
+  always @* begin : bank_match
+    integer lane;
+    integer other;
+
     b_below = {LANES * LANES{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       for (other = 0; other < lane; other = other + 1) begin
@@ -300,7 +311,10 @@ module csw_conflict #(
   reg                         marker_room;
   wire                        c_marker_push;
 
-  always @* begin
+  always @* begin : admission
+    integer lane;
+    integer other;
+
     c_admit = {LANES{1'b0}};
     c_rank  = {LANES * SLOT_WIDTH{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
@@ -318,7 +332,9 @@ module csw_conflict #(
     c_left = c_remaining_reg & ~c_admit;
   end
 
-  always @* begin
+  always @* begin : marker_room_check
+    integer bank;
+
     marker_room = 1'b1;
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       if (queue_free[bank*FREE_WIDTH+:FREE_WIDTH] == {FREE_WIDTH{1'b0}}) begin
@@ -368,7 +384,9 @@ module csw_conflict #(
   reg [LANES*ENTRY_WIDTH-1:0] lane_entry;
   reg [      ENTRY_WIDTH-1:0] marker_entry;
 
-  always @* begin
+  always @* begin : entries
+    integer lane;
+
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_entry[lane*ENTRY_WIDTH+:ENTRY_WIDTH] = {
         1'b0,

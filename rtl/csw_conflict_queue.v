@@ -46,9 +46,10 @@ module csw_conflict_queue #(
   assign free      = DEPTH[FREE_WIDTH-1:0] - count_reg + {{(FREE_WIDTH - 1) {1'b0}}, pop_fire};
 
   // SLOT SELECT
-  integer lane;
-  integer slot;
-  always @* begin
+  always @* begin : select
+    integer lane;
+    integer slot;
+
     push_count = {{(FREE_WIDTH - 1) {1'b0}}, push_marker};
     slot_write = {DEPTH{1'b0}};
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin

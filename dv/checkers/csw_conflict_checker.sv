@@ -47,11 +47,22 @@ module csw_conflict_checker #(
 );
 
   // INPUT HANDSHAKE
+  // Hold checks compare with a registered copy of the payload rather than $stable.
+  localparam INPUT_WIDTH = 2 + 3 * LANES + LANES * BIN_INDEX_WIDTH + LANES * UPDATE_WIDTH;
+  wire [INPUT_WIDTH-1:0] acc_payload = {
+    acc_marker, acc_read_error, acc_lane_valid, acc_side, acc_bin, acc_weight
+  };
+  reg [INPUT_WIDTH-1:0] acc_payload_reg;
+  reg acc_waiting_reg;
+
+  always @(posedge clk) begin
+    acc_payload_reg <= acc_payload;
+    acc_waiting_reg <= rst_n && acc_valid && !acc_ready;
+  end
+
   acc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      acc_valid && !acc_ready |=> acc_valid && $stable(
-      {acc_marker, acc_read_error, acc_lane_valid, acc_side, acc_bin, acc_weight}
-  ));
+      acc_waiting_reg |-> acc_valid && acc_payload == acc_payload_reg);
 
   acc_marker_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,11 +129,17 @@ module csw_conflict_checker #(
         bank_weight[bank*MERGE_WIDTH+:MERGE_WIDTH]
       };
 
+      reg [BANK_ADDR_WIDTH+MERGE_WIDTH+2:0] payload_reg;
+      reg waiting_reg;
+
+      always @(posedge clk) begin
+        payload_reg <= payload;
+        waiting_reg <= rst_n && bank_valid[bank] && !bank_ready[bank];
+      end
+
       bank_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
-          bank_valid[bank] && !bank_ready[bank] |=> bank_valid[bank] && $stable(
-          payload
-      ));
+          waiting_reg |-> bank_valid[bank] && payload == payload_reg);
 
       bank_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n) count <= QUEUE_DEPTH);

@@ -211,12 +211,14 @@ module tb;
   endtask
 
   // MONITOR
+  // Inputs change just after the rising edge and outputs at it, so the falling edge sees the
+  // values that the next rising edge takes, in every simulator.
   int monitor_job;
   int monitor_set;
   int monitor_bin;
   int mismatches;
 
-  always @(posedge clk) begin
+  always @(negedge clk) begin
     if (rst_n) begin
       for (int class_index = 0; class_index < 2; class_index++) begin
         if (side_valid[class_index]) begin
@@ -274,37 +276,50 @@ module tb;
 
   task automatic send_beat();
     int gap = 0;
+    bit taken;
+    logic [LANES-1:0] lane_valid;
+    logic [2*LANES-1:0] side;
+    logic [LANES*BIN_INDEX_WIDTH-1:0] bin;
+    logic [LANES*UPDATE_WIDTH-1:0] weight;
     while (valid_gap_percent != 0 && ($urandom % 100) < valid_gap_percent && gap < 8) begin
-      acc_valid <= 1'b0;
+      acc_valid = 1'b0;
       @(posedge clk);
       #0.1;
       gap++;
     end
-    acc_valid      <= 1'b1;
-    acc_marker     <= beat_marker;
-    acc_read_error <= beat_read_error;
+    // Inputs change 0.1 ns after the rising edge with blocking writes, which every simulator
+    // orders alike.
     for (int lane = 0; lane < LANES; lane++) begin
-      acc_lane_valid[lane] <= beat_marker ? 1'b0 : beat_valid[lane];
-      acc_side[2*lane+:2] <= beat_side[lane];
-      acc_bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] <= beat_bin[lane];
-      acc_weight[lane*UPDATE_WIDTH+:UPDATE_WIDTH] <= beat_weight[lane];
+      lane_valid[lane] = beat_marker ? 1'b0 : beat_valid[lane];
+      side[2*lane+:2] = beat_side[lane];
+      bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] = beat_bin[lane];
+      weight[lane*UPDATE_WIDTH+:UPDATE_WIDTH] = beat_weight[lane];
     end
+    acc_valid      = 1'b1;
+    acc_marker     = beat_marker;
+    acc_read_error = beat_read_error;
+    acc_lane_valid = lane_valid;
+    acc_side       = side;
+    acc_bin        = bin;
+    acc_weight     = weight;
     if (beat_marker) beat_valid = '0;
     do begin
+      @(negedge clk);
+      taken = acc_ready;
       @(posedge clk);
-    end while (!acc_ready);
+    end while (!taken);
     #0.1;
     if (beats_accepted == 0) accept_cycle_first = cycle;
     accept_cycle_last = cycle;
     beats_accepted++;
     model_beat();
-    acc_valid <= 1'b0;
-    acc_lane_valid <= 'x;
-    acc_side <= 'x;
-    acc_bin <= 'x;
-    acc_weight <= 'x;
-    acc_marker <= 1'bx;
-    acc_read_error <= 1'bx;
+    acc_valid = 1'b0;
+    acc_lane_valid = 'x;
+    acc_side = 'x;
+    acc_bin = 'x;
+    acc_weight = 'x;
+    acc_marker = 1'bx;
+    acc_read_error = 1'bx;
   endtask
 
   task automatic send_marker(input bit read_error);
@@ -416,17 +431,18 @@ module tb;
   int ready_low_percent;
 
   always @(posedge clk) begin
+    #0.1;
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_ready[bank] <= ($urandom % 100) >= ready_low_percent;
+      bank_ready[bank] = ($urandom % 100) >= ready_low_percent;
     end
   end
 
   task automatic reset_unit(input int cycles);
-    rst_n <= 1'b0;
-    acc_valid <= 1'b0;
+    rst_n = 1'b0;
+    acc_valid = 1'b0;
     repeat (cycles) @(posedge clk);
     #0.1;
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     for (int slot = 0; slot < JOB_SLOTS; slot++) clear_job_slot(slot);
     for (int set = 0; set < 2; set++) begin
       for (int bin = 0; bin < SHARED_BINS; bin++) obs_bins[set][bin] = 0;
@@ -446,6 +462,7 @@ module tb;
       waited++;
     end
     @(posedge clk);
+    #0.1;
     if (oldest_job != jobs_accepted) begin
       fail($sformatf("%0d markers sent, oldest bank passed %0d", jobs_accepted, oldest_job));
     end
