@@ -1,0 +1,135 @@
+Coswig-HIST synthesis and timing
+================================
+
+We synthesize for ASAP7 with the RVT cells at the slow corner (SS libraries)
+and time at 384 MHz, a period of 2,604 ps. The shared bins use the
+``fakeregfile_128x64`` register file of the ASAP7 platform. The clock is never
+relaxed to make a path fit. A path that fails is fixed in the RTL, mostly by
+adding a pipeline stage.
+
+Constraints
+-----------
+
+One SDC (``syn/csw_hist.sdc``) serves synthesis and layout, for the whole
+block and for every unit alone.
+
+=========================  ====================================================
+Item                       Value
+=========================  ====================================================
+Clock ``clk``              2,604 ps, 40 ps uncertainty
+Input delay                781 ps maximum, 20 ps minimum, on every input
+Output delay               781 ps maximum, 20 ps minimum, on every output
+``rst_n``                  not timed in synthesis, timed like the other inputs
+                           in layout (``CSW_TIME_RESET=1``)
+=========================  ====================================================
+
+The reset net is not buffered before placement, so synthesis times data pins
+only. A unit built alone sees the same 30% input and output budget on its
+ports, which is pessimistic where its neighbour drives the port from a
+register.
+
+Running it
+----------
+
+* ``make synth`` builds ``csw_hist_large`` and ``csw_hist_small`` whole.
+* ``make synth SYNTH_UNITS="csw_bins csw_out" SYNTH_BUILDS=large`` builds each
+  named unit alone, with the parameters the top level gives it in that build.
+  The unit's sub-modules are found in ``rtl/`` by file name.
+* ``make pnr PNR_UNITS=csw_fetch PNR_BUILD=large`` synthesizes a unit, lays it
+  out with the stock OpenROAD flow scripts, times it at both corners, checks
+  the routing and proves the routed netlist equal to the RTL.
+
+Reports go to ``build/synth/<build>/`` or ``build/synth/units/<unit>.<build>/``
+(``timing.rpt`` with the 20 worst paths cell by cell, ``endpoints.rpt`` with
+the 200 worst endpoints, ``estimate.rpt`` with the operators behind the
+critical paths, ``area.rpt``). ``syn/summary.sh`` prints the worst slack, cell
+and macro count and the five worst paths, and fails on a negative slack or a
+missing report. Every slack is taken at the constrained period, with ideal
+clocks and wire loads by fan-out, before any buffering by the layout, so a
+net with a large fan-out looks slower than it will be after layout.
+
+Unit results
+------------
+
+Measured on the RTL as of commit ``c214a96``. Slack in ps at the slow corner.
+
+===============  =====  ===========  =======  ======  =================================================
+Unit             Build  Worst slack  Cells    Macros  Measured by
+===============  =====  ===========  =======  ======  =================================================
+csw_regs         large  not built    --       --      ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=large``
+csw_regs         small  not built    --       --      ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=small``
+csw_fetch        large  775.7        7,121    0       ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=large``
+csw_fetch        small  833.4        4,049    0       ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=small``
+csw_index        large  1,139.0      28,580   0       ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=large``
+csw_index        small  1,193.8      10,923   0       ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=small``
+csw_private      both   no RTL       --       --      --
+csw_conflict     large  -151.1       100,746  0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=large``
+csw_conflict     small  1,124.4      19,327   0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=small``
+csw_bins         large  1,247.6      24,780   64      ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=large``
+csw_bins         small  1,322.8      12,506   16      ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=small``
+csw_out          large  -85.6        35,326   0       ``make synth SYNTH_UNITS=csw_out SYNTH_BUILDS=large``
+csw_out          small  1,170.8      16,427   0       ``make synth SYNTH_UNITS=csw_out SYNTH_BUILDS=small``
+===============  =====  ===========  =======  ======  =================================================
+
+Failing paths
+-------------
+
+csw_regs (both builds)
+  Synthesis stops because the descriptor queue (``queue_storage``, 16 entries
+  of 337 bits, 5,392 bits) is inferred as a memory over the 4,096-bit limit
+  that the flow sets for arrays left in flops. The queue should either go
+  behind a RAM wrapper or be written so that no single array exceeds the
+  limit (for example split into two arrays of fields).
+
+csw_conflict (large)
+  59 endpoints fail, all from ``bank_ready`` through the admission logic into
+  the bank queue counts (``g_queue[*].u_queue.count_reg``) and the side
+  weight register. The path counts the entry popped in the same cycle into
+  the free space, compares every lane's rank against it, and then adds the
+  admitted lanes into the queue count with a chain of 16 single-bit
+  increments (about ten full adders in series). About 1.9 ns of the path is
+  logic after the 781 ps input budget. Because ``bank_ready`` is a register
+  output of csw_bins, the path should pass in the whole design. The push
+  count should still be formed as a balanced popcount of the admitted mask,
+  which would give the unit margin on its own. The merge adder tree
+  (``u_input.main_data_reg`` to ``b_sum_reg``) passes by only 4 ps in the
+  layout estimate and is the next path to watch.
+
+csw_out (large)
+  24 endpoints fail, all in the combine step. The worst is the high partial
+  product of the 29x19 multiply (``u_combine.y_reg`` to
+  ``u_combine.cosine_high_reg`` and ``sine_high_reg``, 14x19 bits, -85.6 ps).
+  Each ``y_reg`` bit drives 29 loads with a 336 ps slew before buffering.
+  Next is the sum of the two half sums (``real_low_reg`` and ``imag_low_reg``
+  to ``real_low_sum_reg`` and ``imag_low_sum_reg``, 50 bits, -30 ps), which
+  synthesis built as a ripple chain. The multiply should be split into three
+  partial products, or its partial products kept in carry-save form into the
+  next stage, and the 50-bit sum should be split over two stages with a
+  registered carry. The small build, with one word per beat, passes.
+
+Whole design
+------------
+
+``make synth`` was not run to the end, because csw_private has no RTL yet and
+csw_regs does not build. The figures go here once both are in.
+
+Layout
+------
+
+The layout runs unit by unit, because the large build is far past 40,000
+cells (csw_conflict alone has about 100,000). One config
+(``syn/layout/config.mk``) and the SDC above serve every unit. It takes the
+synthesized netlist, times the corners ``WC`` and ``BC``, places the
+register files with a 2 um halo, and repairs hold to a 20 ps margin. A run
+passes when the router reports no DRC violation, every signal net is routed,
+no setup or hold slack is negative at either corner, and the routed netlist
+is proved equal to the RTL.
+
+=========  =====  ==========  =========  ==========  =========  ===  ========  ===========
+Unit       Build  WC setup    WC hold    BC setup    BC hold    DRC  Unrouted  Equivalence
+=========  =====  ==========  =========  ==========  =========  ===  ========  ===========
+csw_fetch  large  743.09      53.80      878.15      3.74       0    0         proved
+=========  =====  ==========  =========  ==========  =========  ===  ========  ===========
+
+Measured by ``make pnr PNR_UNITS=csw_fetch PNR_BUILD=large``. The other units
+were not laid out yet.
