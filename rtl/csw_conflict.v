@@ -44,6 +44,7 @@ module csw_conflict #(
   localparam SLOT_WIDTH = 3;
   localparam FREE_WIDTH = 4;
   localparam RANK_WIDTH = ($clog2(LANES) + 1 > SLOT_WIDTH) ? $clog2(LANES) + 1 : SLOT_WIDTH;
+  localparam WAIT_WIDTH = ($clog2(LANES + 1) > FREE_WIDTH) ? $clog2(LANES + 1) : FREE_WIDTH;
   localparam ENTRY_WIDTH = 3 + BANK_ADDR_WIDTH + MERGE_WIDTH;
   localparam INPUT_WIDTH = 2 + 3 * LANES + LANES * BIN_INDEX_WIDTH + LANES * UPDATE_WIDTH;
   localparam SIDE_NONE = 2'b00;
@@ -332,6 +333,34 @@ module csw_conflict #(
     c_left = c_remaining_reg & ~c_admit;
   end
 
+  // PUSH COUNTS
+  // A bank takes all of its waiting lanes or as many as fit. Counting the lanes from registers
+  // keeps the count off the admission path from bank_ready.
+  reg [BANKS*FREE_WIDTH-1:0] bank_pushes;
+
+  always @* begin : push_counts
+    integer bank;
+    integer lane;
+    reg [WAIT_WIDTH-1:0] waiting;
+    reg [FREE_WIDTH-1:0] space;
+
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      waiting = {WAIT_WIDTH{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        waiting = waiting + {{(WAIT_WIDTH - 1) {1'b0}}, c_remaining_reg[lane] &&
+            (c_bank_reg[lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] == bank[BANK_INDEX_WIDTH-1:0])};
+      end
+      space = queue_free[bank*FREE_WIDTH+:FREE_WIDTH];
+      if (!c_valid_reg || c_marker_reg) begin
+        bank_pushes[bank*FREE_WIDTH+:FREE_WIDTH] = {FREE_WIDTH{1'b0}};
+      end else if ({{FREE_WIDTH{1'b0}}, waiting} < {{WAIT_WIDTH{1'b0}}, space}) begin
+        bank_pushes[bank*FREE_WIDTH+:FREE_WIDTH] = waiting[FREE_WIDTH-1:0];
+      end else begin
+        bank_pushes[bank*FREE_WIDTH+:FREE_WIDTH] = space;
+      end
+    end
+  end
+
   always @* begin : marker_room_check
     integer bank;
 
@@ -424,6 +453,7 @@ module csw_conflict #(
           .push_lanes(push_lanes),
           .push_rank(c_rank),
           .push_data(lane_entry),
+          .push_total(bank_pushes[queue*FREE_WIDTH+:FREE_WIDTH]),
           .push_marker(c_marker_push),
           .marker_data(marker_entry),
           .free(queue_free[queue*FREE_WIDTH+:FREE_WIDTH]),

@@ -13,6 +13,7 @@ module csw_conflict_queue #(
     input wire [            LANES-1:0] push_lanes,
     input wire [ LANES*SLOT_WIDTH-1:0] push_rank,
     input wire [LANES*ENTRY_WIDTH-1:0] push_data,
+    input wire [       FREE_WIDTH-1:0] push_total,
     input wire                         push_marker,
     input wire [      ENTRY_WIDTH-1:0] marker_data,
 
@@ -50,7 +51,7 @@ module csw_conflict_queue #(
     integer lane;
     integer slot;
 
-    push_count = {{(FREE_WIDTH - 1) {1'b0}}, push_marker};
+    push_count = push_total + {{(FREE_WIDTH - 1) {1'b0}}, push_marker};
     slot_write = {DEPTH{1'b0}};
     for (slot = 0; slot < DEPTH; slot = slot + 1) begin
       slot_data[slot] = {ENTRY_WIDTH{1'b0}};
@@ -62,9 +63,8 @@ module csw_conflict_queue #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_slot = tail_reg + push_rank[lane*SLOT_WIDTH+:SLOT_WIDTH];
       if (push_lanes[lane]) begin
-        push_count = push_count + 1'b1;
         slot_write[lane_slot] = 1'b1;
-        slot_data[lane_slot] = slot_data[lane_slot] | push_data[lane*ENTRY_WIDTH+:ENTRY_WIDTH];
+        slot_data[lane_slot]  = slot_data[lane_slot] | push_data[lane*ENTRY_WIDTH+:ENTRY_WIDTH];
       end
     end
   end
