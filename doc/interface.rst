@@ -92,8 +92,9 @@ the small build.
 Register map
 ------------
 
-Registers are 32 bits wide at word addresses. A write updates only the bytes
-whose ``wstrb`` bit is set. Reserved bits read 0 and ignore writes. Reads and
+Registers are 32 bits wide at word addresses, and address bits 1:0 and the
+``prot`` inputs are ignored. A write updates only the bytes whose ``wstrb``
+bit is set. Reserved bits read 0 and ignore writes. Reads and
 writes of addresses not listed below complete with SLVERR, read data 0, and
 no effect. Writes to read-only registers are ignored and answer OKAY. The
 slave handles one read and one write at a time. A write's address and data
@@ -197,7 +198,7 @@ holds:
   or ``K1`` or ``K2`` of a used pair (0 to ``PAIRS_M1``) is not below N.
 
 A bad descriptor becomes an empty job. It reads and writes nothing, and its
-record carries ``CONFIG_ERROR``.
+record carries ``CONFIG_ERROR`` with ``PRIVATE`` 0.
 
 Histogram mode
 ~~~~~~~~~~~~~~
@@ -338,8 +339,10 @@ readout of one set and accumulation into the other     independent
 push into a full descriptor queue                      dropped, ``ERROR.QUEUE_OVERFLOW``
 pop of an empty completion queue                       ignored, no error
 W1C of an ``ERROR`` bit in the cycle it is set again   the bit stays set
-push and dispatch in one cycle                         both take effect
-pop and retirement in one cycle                        both take effect
+push and dispatch in one cycle                         both take effect, unless the queue held 16
+                                                       descriptors, in which case the push is dropped
+pop and retirement in one cycle                        both take effect; a pop acts only on a record
+                                                       that was visible before that cycle
 =====================================================  ==================================================
 
 Reset
