@@ -35,7 +35,7 @@ for file in rtl/csw_"$unit"*.v; do
 done
 
 for kind in control data; do
-  next_id=$(($(grep -c -v '^#' "$table") + 1))
+  next_id=$(($(grep -c -v '^#' "$table" || true) + 1))
   count=$control_count
   [ "$kind" = data ] && count=$data_count
   grep -P "\t$kind\$" "$candidates" |
