@@ -61,11 +61,14 @@ open(path, "w").write("\n".join(lines))
 PY
   (cd "$copy" && timeout 900 make --no-print-directory "test-$test" LOG_DIR="$root/$work/$id.logs" >"$root/$work/$id.out" 2>&1)
   log="$work/$id.logs/$test.log"
-  if grep -q '^CSW_TEST_RESULT FAIL' "$log" 2>/dev/null; then
+  result=$(cat "$work/$id.logs/$test.result" 2>/dev/null)
+  ran=0
+  if grep -q -E '^CSW_TEST_RESULT (PASS|FAIL)|assertion failed' "$log" 2>/dev/null; then ran=1; fi
+  if [ $ran -eq 1 ] && [[ "$result" == FAIL* ]]; then
     echo "KILLED $id by $test"
     printf '%s\tkilled\n' "$id" >>"$results"
     killed=$((killed + 1))
-  elif grep -q '^CSW_TEST_RESULT PASS' "$log" 2>/dev/null; then
+  elif [ $ran -eq 1 ] && [[ "$result" == PASS* ]]; then
     if grep -q -E "^$id\b" mutants/waivers.txt 2>/dev/null; then
       echo "WAIVED $id ($(grep -E "^$id\b" mutants/waivers.txt | cut -f2-))"
       printf '%s\twaived\n' "$id" >>"$results"
@@ -75,7 +78,7 @@ PY
       survived=$((survived + 1))
     fi
   else
-    echo "ERROR $id: no result line (build error, crash or time-out), see $work/$id.out"
+    echo "ERROR $id: no result (build error, crash or time-out), see $work/$id.out"
     printf '%s\terror\n' "$id" >>"$results"
     broken=$((broken + 1))
   fi
