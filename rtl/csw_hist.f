@@ -10,6 +10,8 @@ rtl/csw_fetch_align.v
 rtl/csw_index_setup.v
 rtl/csw_index.v
 rtl/csw_private.v
+rtl/csw_private_lane.v
+rtl/csw_private_tree.v
 rtl/csw_conflict.v
 rtl/csw_conflict_queue.v
 rtl/csw_bins_bank.v

@@ -1,0 +1,245 @@
+// DIRECTED AND RANDOM TESTS
+
+// Precharge a bin just below the threshold in every lane: 64 weights of
+// 65535 leave it 64 short of 2^22.
+task automatic precharge(input job_t job, input int bin);
+  repeat (64) send(job, hot_beat(bin, MAX_WEIGHT));
+endtask
+
+// Same-bin and sibling-bin pairs at every spacing, with bubbles or with
+// filler beats on other words between them.
+task automatic test_spacing();
+  job_t job;
+  int spacing;
+  int sibling;
+  int filler;
+  int index;
+  job = new_job(1'b1, 0);
+  push_job(job);
+  for (filler = 0; filler < 2; filler++) begin
+    for (sibling = 0; sibling < 2; sibling++) begin
+      for (spacing = 1; spacing <= 8; spacing++) begin
+        send(job, hot_beat(10, 3));
+        for (index = 1; index < spacing; index++) begin
+          if (filler) send(job, hot_beat(40 % PRIV_BINS + index, 5));
+          else idle(1);
+        end
+        send(job, hot_beat(10 + sibling, 7));
+      end
+    end
+  end
+  // near the threshold, so the pair crosses it
+  for (sibling = 0; sibling < 2; sibling++) begin
+    for (spacing = 1; spacing <= 8; spacing++) begin
+      precharge(job, 20);
+      precharge(job, 21);
+      send(job, hot_beat(20, MAX_WEIGHT));
+      repeat (spacing - 1) send(job, hot_beat(30, 1));
+      send(job, hot_beat(20 + sibling, MAX_WEIGHT));
+    end
+  end
+  send_marker(job);
+endtask
+
+// A threshold crossing at every offset from a sweep pass or the end flush.
+task automatic test_flush_race();
+  job_t job;
+  int offset;
+  int period;
+  for (period = 1; period <= 5; period += 2) begin
+    job = new_job(1'b1, period);
+    push_job(job);
+    for (offset = 0; offset < 12; offset++) begin
+      precharge(job, 6);
+      send(job, hot_beat(7, 1));
+      idle(offset);
+      send(job, hot_beat(6, MAX_WEIGHT));
+    end
+    send_marker(job);
+  end
+  for (offset = 0; offset < 12; offset++) begin
+    job = new_job(1'b1, 0);
+    push_job(job);
+    precharge(job, 8);
+    send(job, hot_beat(9, -3));
+    repeat (offset) send(job, hot_beat(9, 1));
+    send(job, hot_beat(8, MAX_WEIGHT));
+    send_marker(job);
+  end
+endtask
+
+// A hot bin that keeps crossing its threshold while short sweeps run over
+// many dirty words.
+task automatic test_hot_sweep();
+  job_t job;
+  int period;
+  int index;
+  for (period = 2; period <= 32; period = period * 2 + 1) begin
+    job = new_job(1'b1, period);
+    push_job(job);
+    for (index = 0; index < 600; index++) begin
+      if (index % 3 == 2) send(job, random_beat(job, PRIV_BINS, 1'b0, 0));
+      else send(job, hot_beat(PRIV_BINS - 1, (index % 7 == 0) ? -MAX_WEIGHT : MAX_WEIGHT));
+    end
+    send_marker(job);
+  end
+endtask
+
+// Sweep and end flush with the pipeline full and the output stalled.
+task automatic test_pipeline_full();
+  job_t job;
+  int index;
+  backpressure_percent = 70;
+  job = new_job(1'b1, 7);
+  push_job(job);
+  for (index = 0; index < 400; index++) begin
+    send(job, random_beat(job, PRIV_BINS, 1'b0, 0));
+  end
+  send_marker(job);
+  backpressure_percent = 0;
+  job = new_job(1'b1, 3);
+  push_job(job);
+  for (index = 0; index < 400; index++) begin
+    send(job, hot_beat(index % 4, MAX_WEIGHT));
+  end
+  send_marker(job);
+endtask
+
+// Private and direct jobs back to back, in both orders, with read errors.
+task automatic test_back_to_back();
+  job_t job;
+  int round;
+  int index;
+  for (round = 0; round < 8; round++) begin
+    job = new_job(round[0], (round % 3 == 2) ? 5 : 0);
+    job.read_error = (round % 3 == 1);
+    push_job(job);
+    for (index = 0; index < 20 + round; index++) begin
+      send(job, random_beat(job, job.private_path ? PRIV_BINS : SHARED_BINS, round[1], 10));
+    end
+    send_marker(job);
+  end
+  // empty jobs
+  job = new_job(1'b1, 0);
+  push_job(job);
+  send_marker(job);
+  job = new_job(1'b0, 0);
+  push_job(job);
+  send_marker(job);
+endtask
+
+// Random mixed jobs with random backpressure, gaps and sweep periods.
+task automatic test_random();
+  job_t job;
+  int count;
+  int index;
+  int beats;
+  for (count = 0; count < 24; count++) begin
+    backpressure_percent = $urandom_range(3) * 20;
+    gap_percent = $urandom_range(2) * 15;
+    job = new_job($urandom_range(3) != 0, $urandom_range(1) ? 0 : $urandom_range(1, 40));
+    job.read_error = ($urandom_range(7) == 0);
+    push_job(job);
+    beats = $urandom_range(300);
+    for (index = 0; index < beats; index++) begin
+      if ($urandom_range(9) == 0) send(job, hot_beat($urandom_range(3), MAX_WEIGHT));
+      else send(job, random_beat(job, job.private_path ? PRIV_BINS : SHARED_BINS,
+                                 $urandom_range(1), 5));
+    end
+    send_marker(job);
+  end
+endtask
+
+// Beats per cycle of a random private job over every bin, sweep off.
+task automatic test_throughput();
+  job_t job;
+  int index;
+  longint accepted = 0;
+  longint first_cycle = 0;
+  longint last_cycle = 0;
+  localparam int BEATS = 4096;
+  job = new_job(1'b1, 0);
+  push_job(job);
+  fork
+    begin
+      for (index = 0; index < BEATS; index++) begin
+        send(job, random_beat(job, PRIV_BINS, 1'b1, 0));
+      end
+    end
+    begin
+      while (accepted < BEATS) begin
+        @(posedge clk);
+        if (upd_valid && upd_ready) begin
+          if (accepted == 0) first_cycle = cycle;
+          last_cycle = cycle;
+          accepted++;
+        end
+      end
+    end
+  join
+  send_marker(job);
+  $display("throughput: %0d beats in %0d cycles, %0.3f beats per cycle", BEATS,
+           last_cycle - first_cycle + 1, real'(BEATS) / real'(last_cycle - first_cycle + 1));
+  if (last_cycle - first_cycle + 1 != BEATS) fail("private job did not take one beat a cycle");
+endtask
+
+// Marker latency with every word dirty in every lane.
+task automatic test_completion();
+  job_t job;
+  int index;
+  beat_t b;
+  longint start;
+  longint latency;
+  job = new_job(1'b1, 0);
+  push_job(job);
+  for (index = 0; index < PRIV_BINS; index++) begin
+    b = new_beat();
+    b.lane_valid = '1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      b.bin[lane] = (index + lane) % PRIV_BINS;
+      b.weight[lane] = 1;
+    end
+    send(job, b);
+  end
+  start = cycle;
+  send_marker(job);
+  wait_drained();
+  latency = marker_out_cycle - start;
+  $display("completion: marker out %0d cycles after it arrived, %0d words", latency, WORDS);
+  if (latency > WORDS + 12) fail("end flush exceeded its budget");
+endtask
+
+// Model counterexample: a flush whose write is still ahead while the word is
+// already clean, followed at every spacing by a pixel op on the same word.
+task automatic test_model_flush_then_pixel();
+  job_t job;
+  int spacing;
+  int index;
+  for (spacing = 0; spacing < 8; spacing++) begin
+    job = new_job(1'b1, 1);
+    push_job(job);
+    send(job, hot_beat(2, 11));
+    idle(3);
+    for (index = 0; index < 6; index++) begin
+      send(job, hot_beat(2 + index[0], 13));
+      idle(spacing);
+    end
+    send_marker(job);
+  end
+endtask
+
+task automatic run_test(input string name);
+  $display("test %s, %0d lanes, %0d private bins", name, LANES, PRIV_BINS);
+  case (name)
+    "spacing": test_spacing();
+    "flush-race": test_flush_race();
+    "hot-sweep": test_hot_sweep();
+    "pipeline-full": test_pipeline_full();
+    "back-to-back": test_back_to_back();
+    "random": test_random();
+    "throughput": test_throughput();
+    "completion": test_completion();
+    "model-flush-then-pixel": test_model_flush_then_pixel();
+    default: fail({"unknown test ", name});
+  endcase
+endtask

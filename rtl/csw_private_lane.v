@@ -1,0 +1,205 @@
+// One lane of private bins: RAM, read-modify-write with forwarding, threshold flush.
+`include "csw_defs.vh"
+
+module csw_private_lane #(
+    parameter PRIV_BINS = 256,
+    parameter WORD_INDEX_WIDTH = $clog2(PRIV_BINS / 2)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // CLEAR AFTER RESET
+    input wire                        init_valid,
+    input wire [WORD_INDEX_WIDTH-1:0] init_word,
+
+    // OP AT ISSUE
+    input wire                         issue_pixel,
+    input wire                         issue_flush,
+    input wire [ WORD_INDEX_WIDTH-1:0] issue_word,
+    input wire                         issue_half,
+    input wire [`CSW_WEIGHT_WIDTH-1:0] issue_weight,
+
+    // WORD FLUSH VALUES AT STAGE 3
+    output wire [`CSW_PRIV_WIDTH-1:0] flush_low,
+    output wire [`CSW_PRIV_WIDTH-1:0] flush_high,
+
+    // THRESHOLD FLUSH AT STAGE 5
+    output wire                       out_crossed,
+    output wire [`CSW_PRIV_WIDTH-1:0] out_value
+);
+
+  localparam VALUE_WIDTH = `CSW_PRIV_WIDTH;
+  localparam WORDS = PRIV_BINS / 2;
+  localparam RAM_WIDTH = 2 * VALUE_WIDTH;
+  localparam WEIGHT_WIDTH = `CSW_WEIGHT_WIDTH;
+  localparam THRESHOLD_BIT = `CSW_PRIV_THRESHOLD_LOG2;
+
+  // STAGE REGISTERS
+  reg                        pixel1_reg;
+  reg                        flush1_reg;
+  reg [WORD_INDEX_WIDTH-1:0] word1_reg;
+  reg                        half1_reg;
+  reg [    WEIGHT_WIDTH-1:0] weight1_reg;
+
+  reg                        pixel2_reg;
+  reg                        flush2_reg;
+  reg [WORD_INDEX_WIDTH-1:0] word2_reg;
+  reg                        half2_reg;
+  reg [    WEIGHT_WIDTH-1:0] weight2_reg;
+
+  reg                        pixel3_reg;
+  reg                        flush3_reg;
+  reg [WORD_INDEX_WIDTH-1:0] word3_reg;
+  reg                        half3_reg;
+  reg [     VALUE_WIDTH-1:0] value3_reg;  // value written
+  reg                        crossed3_reg;
+  reg [     VALUE_WIDTH-1:0] crossed_value3_reg;
+  reg [     VALUE_WIDTH-1:0] flush_low3_reg;
+  reg [     VALUE_WIDTH-1:0] flush_high3_reg;
+
+  reg                        pixel4_reg;
+  reg                        flush4_reg;
+  reg [WORD_INDEX_WIDTH-1:0] word4_reg;
+  reg                        half4_reg;
+  reg [     VALUE_WIDTH-1:0] value4_reg;
+  reg                        crossed4_reg;
+  reg [     VALUE_WIDTH-1:0] crossed_value4_reg;
+
+  reg                        pixel5_reg;
+  reg                        flush5_reg;
+  reg [WORD_INDEX_WIDTH-1:0] word5_reg;
+  reg                        half5_reg;
+  reg [     VALUE_WIDTH-1:0] value5_reg;
+  reg                        crossed5_reg;
+  reg [     VALUE_WIDTH-1:0] crossed_value5_reg;
+
+  // RAM
+  wire [       RAM_WIDTH-1:0] read_data;
+  wire                        write_enable;
+  wire [WORD_INDEX_WIDTH-1:0] write_word;
+  wire [       RAM_WIDTH-1:0] write_data;
+  wire [       RAM_WIDTH-1:0] write_mask;
+
+  // A pixel op writes only its own half, so a sibling op in flight on the
+  // other half of the word keeps its count.
+  assign write_enable = init_valid || pixel3_reg || flush3_reg;
+  assign write_word = init_valid ? init_word : word3_reg;
+  assign write_data = pixel3_reg ? {value3_reg, value3_reg} : {RAM_WIDTH{1'b0}};
+  assign write_mask = (init_valid || flush3_reg) ? {RAM_WIDTH{1'b1}} :
+      half3_reg ? {{VALUE_WIDTH{1'b1}}, {VALUE_WIDTH{1'b0}}} :
+      {{VALUE_WIDTH{1'b0}}, {VALUE_WIDTH{1'b1}}};
+
+  csw_ram_1r1w #(
+      .WIDTH(RAM_WIDTH),
+      .DEPTH(WORDS)
+  ) u_ram (
+      .clk(clk),
+      .rd_en(issue_pixel || issue_flush),
+      .rd_addr(issue_word),
+      .rd_data(read_data),
+      .wr_en(write_enable),
+      .wr_addr(write_word),
+      .wr_data(write_data),
+      .wr_mask(write_mask)
+  );
+
+  // FORWARDING AT STAGE 2
+  // Stages 3 to 5 hold every write that the RAM read of stage 2 missed.
+  function [VALUE_WIDTH-1:0] forward;
+    input half;
+    input [VALUE_WIDTH-1:0] ram_value;
+    begin
+      if (flush3_reg && word3_reg == word2_reg) begin
+        forward = {VALUE_WIDTH{1'b0}};
+      end else if (pixel3_reg && word3_reg == word2_reg && half3_reg == half) begin
+        forward = value3_reg;
+      end else if (flush4_reg && word4_reg == word2_reg) begin
+        forward = {VALUE_WIDTH{1'b0}};
+      end else if (pixel4_reg && word4_reg == word2_reg && half4_reg == half) begin
+        forward = value4_reg;
+      end else if (flush5_reg && word5_reg == word2_reg) begin
+        forward = {VALUE_WIDTH{1'b0}};
+      end else if (pixel5_reg && word5_reg == word2_reg && half5_reg == half) begin
+        forward = value5_reg;
+      end else begin
+        forward = ram_value;
+      end
+    end
+  endfunction
+
+  wire [VALUE_WIDTH-1:0] current_low = forward(1'b0, read_data[VALUE_WIDTH-1:0]);
+  wire [VALUE_WIDTH-1:0] current_high = forward(1'b1, read_data[RAM_WIDTH-1:VALUE_WIDTH]);
+  wire [VALUE_WIDTH-1:0] current = half2_reg ? current_high : current_low;
+
+  // ADD AND THRESHOLD
+  // The sum stays inside 24 bits because the stored value is below 2^22 in
+  // magnitude and a weight below 2^16, so bits 23 and 22 differ exactly when
+  // the magnitude has reached 2^22.
+  wire [VALUE_WIDTH-1:0] sum = current + {
+    {(VALUE_WIDTH - WEIGHT_WIDTH) {weight2_reg[WEIGHT_WIDTH-1]}}, weight2_reg
+  };
+  wire crossed = sum[VALUE_WIDTH-1] ^ sum[THRESHOLD_BIT];
+
+  // CONTROL
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pixel1_reg <= 1'b0;
+      flush1_reg <= 1'b0;
+      pixel2_reg <= 1'b0;
+      flush2_reg <= 1'b0;
+      pixel3_reg <= 1'b0;
+      flush3_reg <= 1'b0;
+      crossed3_reg <= 1'b0;
+      pixel4_reg <= 1'b0;
+      flush4_reg <= 1'b0;
+      crossed4_reg <= 1'b0;
+      pixel5_reg <= 1'b0;
+      flush5_reg <= 1'b0;
+      crossed5_reg <= 1'b0;
+    end else begin
+      pixel1_reg <= issue_pixel;
+      flush1_reg <= issue_flush;
+      pixel2_reg <= pixel1_reg;
+      flush2_reg <= flush1_reg;
+      pixel3_reg <= pixel2_reg;
+      flush3_reg <= flush2_reg;
+      crossed3_reg <= pixel2_reg && crossed;
+      pixel4_reg <= pixel3_reg;
+      flush4_reg <= flush3_reg;
+      crossed4_reg <= crossed3_reg;
+      pixel5_reg <= pixel4_reg;
+      flush5_reg <= flush4_reg;
+      crossed5_reg <= crossed4_reg;
+    end
+  end
+
+  // DATA
+  always @(posedge clk) begin
+    word1_reg <= issue_word;
+    half1_reg <= issue_half;
+    weight1_reg <= issue_weight;
+    word2_reg <= word1_reg;
+    half2_reg <= half1_reg;
+    weight2_reg <= weight1_reg;
+    word3_reg <= word2_reg;
+    half3_reg <= half2_reg;
+    value3_reg <= crossed ? {VALUE_WIDTH{1'b0}} : sum;
+    crossed_value3_reg <= sum;
+    flush_low3_reg <= current_low;
+    flush_high3_reg <= current_high;
+    word4_reg <= word3_reg;
+    half4_reg <= half3_reg;
+    value4_reg <= value3_reg;
+    crossed_value4_reg <= crossed_value3_reg;
+    word5_reg <= word4_reg;
+    half5_reg <= half4_reg;
+    value5_reg <= value4_reg;
+    crossed_value5_reg <= crossed_value4_reg;
+  end
+
+  assign flush_low = flush_low3_reg;
+  assign flush_high = flush_high3_reg;
+  assign out_crossed = crossed5_reg;
+  assign out_value = crossed_value5_reg;
+
+endmodule
