@@ -43,9 +43,12 @@ module csw_conflict #(
   localparam QUEUE_DEPTH = 8;
   localparam SLOT_WIDTH = 3;
   localparam FREE_WIDTH = 4;
-  localparam RANK_WIDTH = ($clog2(LANES) + 1 > SLOT_WIDTH) ? $clog2(LANES) + 1 : SLOT_WIDTH;
-  localparam WAIT_WIDTH = ($clog2(LANES + 1) > FREE_WIDTH) ? $clog2(LANES + 1) : FREE_WIDTH;
-  localparam ENTRY_WIDTH = 3 + BANK_ADDR_WIDTH + MERGE_WIDTH;
+  // Ranks a queue takes in one cycle. Four keep the random-bin rate and halve the write
+  // crossbar against the full depth.
+  localparam PUSH_PORTS = (LANES < 4) ? LANES : 4;
+  localparam RANK_WIDTH = $clog2(LANES);
+  localparam PAYLOAD_WIDTH = BANK_ADDR_WIDTH + MERGE_WIDTH;
+  localparam ENTRY_WIDTH = 3 + PAYLOAD_WIDTH;
   localparam INPUT_WIDTH = 2 + 3 * LANES + LANES * BIN_INDEX_WIDTH + LANES * UPDATE_WIDTH;
   localparam SIDE_NONE = 2'b00;
 
@@ -132,39 +135,39 @@ module csw_conflict #(
   end
 
   // CARRY-SAVE SUMS
-  // Lane i gathers itself and every later lane of its group. The chain of 3:2 compressors
-  // is one full adder deep per lane, and the carry-propagate add waits for the next stage.
-  reg [LANES*MERGE_WIDTH-1:0] a_sum;
-  reg [LANES*MERGE_WIDTH-1:0] a_carry;
-  reg [      MERGE_WIDTH-1:0] partial_sum;
-  reg [      MERGE_WIDTH-1:0] partial_carry;
-  reg [      MERGE_WIDTH-1:0] operand;
-  reg [      MERGE_WIDTH-2:0] majority;  // the top carry falls off
+  // Lane i gathers itself and every later lane of its group in a tree of 3:2 compressors
+  // (six levels for 16 operands). The carry-propagate add waits for the next stage.
+  wire [LANES*MERGE_WIDTH-1:0] a_sum;
+  wire [LANES*MERGE_WIDTH-1:0] a_carry;
 
-  always @* begin : carry_save
-    integer lane;
-    integer other;
+  genvar sum_lane;
+  genvar sum_other;
+  generate
+    for (sum_lane = 0; sum_lane < LANES; sum_lane = sum_lane + 1) begin : g_sum
+      wire [(LANES-sum_lane)*MERGE_WIDTH-1:0] operands;
 
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      partial_sum = {
-        {(MERGE_WIDTH - UPDATE_WIDTH) {a_weight[lane*UPDATE_WIDTH+UPDATE_WIDTH-1]}},
-        a_weight[lane*UPDATE_WIDTH+:UPDATE_WIDTH]
+      assign operands[0+:MERGE_WIDTH] = {
+        {(MERGE_WIDTH - UPDATE_WIDTH) {a_weight[sum_lane*UPDATE_WIDTH+UPDATE_WIDTH-1]}},
+        a_weight[sum_lane*UPDATE_WIDTH+:UPDATE_WIDTH]
       };
-      partial_carry = {MERGE_WIDTH{1'b0}};
-      for (other = lane + 1; other < LANES; other = other + 1) begin
-        operand = same_group[lane*LANES+other] ?
-            {{(MERGE_WIDTH - UPDATE_WIDTH) {a_weight[other*UPDATE_WIDTH+UPDATE_WIDTH-1]}},
-             a_weight[other*UPDATE_WIDTH+:UPDATE_WIDTH]} : {MERGE_WIDTH{1'b0}};
-        majority = (partial_sum[MERGE_WIDTH-2:0] & partial_carry[MERGE_WIDTH-2:0]) |
-            (partial_sum[MERGE_WIDTH-2:0] & operand[MERGE_WIDTH-2:0]) |
-            (partial_carry[MERGE_WIDTH-2:0] & operand[MERGE_WIDTH-2:0]);
-        partial_sum = partial_sum ^ partial_carry ^ operand;
-        partial_carry = {majority, 1'b0};
+      for (sum_other = sum_lane + 1; sum_other < LANES; sum_other = sum_other + 1) begin : g_other
+        assign operands[(sum_other-sum_lane)*MERGE_WIDTH+:MERGE_WIDTH] =
+            {MERGE_WIDTH{same_group[sum_lane*LANES+sum_other]}} & {
+          {(MERGE_WIDTH - UPDATE_WIDTH) {a_weight[sum_other*UPDATE_WIDTH+UPDATE_WIDTH-1]}},
+          a_weight[sum_other*UPDATE_WIDTH+:UPDATE_WIDTH]
+        };
       end
-      a_sum[lane*MERGE_WIDTH+:MERGE_WIDTH]   = partial_sum;
-      a_carry[lane*MERGE_WIDTH+:MERGE_WIDTH] = partial_carry;
+
+      csw_conflict_tree #(
+          .OPERANDS(LANES - sum_lane),
+          .WIDTH(MERGE_WIDTH)
+      ) u_tree (
+          .operands(operands),
+          .sum(a_sum[sum_lane*MERGE_WIDTH+:MERGE_WIDTH]),
+          .carry(a_carry[sum_lane*MERGE_WIDTH+:MERGE_WIDTH])
+      );
     end
-  end
+  endgenerate
 
   // STAGE B
   reg                              b_valid_reg;
@@ -200,42 +203,37 @@ module csw_conflict #(
   end
 
   // MERGED SUMS AND BANKS
+  // A sum of 0 is found from the carry-save pair without the carry chain: the pair adds to 0
+  // exactly when each bit of sum XOR carry equals the OR of the bit below.
   reg [     LANES*MERGE_WIDTH-1:0] b_merged;
+  reg [                 LANES-1:0] b_zero;
   reg [                 LANES-1:0] b_keep;
-  reg [                       1:0] b_side_valid;
-  reg [         2*MERGE_WIDTH-1:0] b_side_weight;
+  reg [               2*LANES-1:0] b_side_lane;  // bit 2*lane+class
   reg [ LANES*BANK_ADDR_WIDTH-1:0] b_addr;
   reg [LANES*BANK_INDEX_WIDTH-1:0] b_bank;
   reg [           LANES*LANES-1:0] b_below;
-  reg [           MERGE_WIDTH-1:0] merged;
+  reg [           MERGE_WIDTH-1:0] lane_sum;
+  reg [           MERGE_WIDTH-1:0] lane_carry;
 
   always @* begin : merge
     integer lane;
 
     b_keep = {LANES{1'b0}};
-    b_side_valid = 2'b00;
-    b_side_weight = {2 * MERGE_WIDTH{1'b0}};
+    b_side_lane = {2 * LANES{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      merged = b_sum_reg[lane*MERGE_WIDTH+:MERGE_WIDTH] + b_carry_reg[lane*MERGE_WIDTH+:MERGE_WIDTH];
-      b_merged[lane*MERGE_WIDTH+:MERGE_WIDTH] = merged;
+      lane_sum = b_sum_reg[lane*MERGE_WIDTH+:MERGE_WIDTH];
+      lane_carry = b_carry_reg[lane*MERGE_WIDTH+:MERGE_WIDTH];
+      b_merged[lane*MERGE_WIDTH+:MERGE_WIDTH] = lane_sum + lane_carry;
+      b_zero[lane] = ((lane_sum ^ lane_carry) == {lane_sum[MERGE_WIDTH-2:0] | lane_carry[MERGE_WIDTH-2:0], 1'b0});
       b_bank[lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] =
           b_bin_reg[lane*BIN_INDEX_WIDTH+:BANK_INDEX_WIDTH];
       b_addr[lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH] =
           b_bin_reg[lane*BIN_INDEX_WIDTH+BANK_INDEX_WIDTH+:BANK_ADDR_WIDTH];
 
       // zero sums are dropped
-      if (b_head_reg[lane] && (merged != {MERGE_WIDTH{1'b0}})) begin
-        if (b_side_reg[2*lane+:2] == SIDE_NONE) begin
-          b_keep[lane] = 1'b1;
-        end
-        if (b_side_reg[2*lane+`CSW_SIDE_UNDERFLOW]) begin
-          b_side_valid[`CSW_SIDE_UNDERFLOW] = 1'b1;
-          b_side_weight[0+:MERGE_WIDTH] = merged;
-        end
-        if (b_side_reg[2*lane+`CSW_SIDE_OVERFLOW]) begin
-          b_side_valid[`CSW_SIDE_OVERFLOW] = 1'b1;
-          b_side_weight[MERGE_WIDTH+:MERGE_WIDTH] = merged;
-        end
+      if (b_head_reg[lane] && !b_zero[lane]) begin
+        b_keep[lane] = (b_side_reg[2*lane+:2] == SIDE_NONE);
+        b_side_lane[2*lane+:2] = b_side_reg[2*lane+:2];
       end
     end
   end
@@ -263,8 +261,7 @@ module csw_conflict #(
   reg  [ LANES*BANK_ADDR_WIDTH-1:0] c_addr_reg;
   reg  [LANES*BANK_INDEX_WIDTH-1:0] c_bank_reg;
   reg  [           LANES*LANES-1:0] c_below_reg;
-  reg  [                       1:0] c_side_valid_reg;
-  reg  [         2*MERGE_WIDTH-1:0] c_side_weight_reg;
+  reg  [               2*LANES-1:0] c_side_lane_reg;
   reg  [                 LANES-1:0] c_admit;
   reg  [                 LANES-1:0] c_left;
   wire                              c_done;
@@ -286,90 +283,78 @@ module csw_conflict #(
 
   always @(posedge clk) begin
     if (c_free) begin
-      c_marker_reg      <= b_marker_reg;
-      c_read_error_reg  <= b_read_error_reg;
-      c_weight_reg      <= b_merged;
-      c_addr_reg        <= b_addr;
-      c_bank_reg        <= b_bank;
-      c_below_reg       <= b_below;
-      c_side_valid_reg  <= b_side_valid;
-      c_side_weight_reg <= b_side_weight;
+      c_marker_reg     <= b_marker_reg;
+      c_read_error_reg <= b_read_error_reg;
+      c_weight_reg     <= b_merged;
+      c_addr_reg       <= b_addr;
+      c_bank_reg       <= b_bank;
+      c_below_reg      <= b_below;
+      c_side_lane_reg  <= b_side_lane;
     end
   end
 
-  // ADMISSION
-  // A lane goes in when fewer remaining lanes below it share its bank than its queue has
-  // room for. Lanes of one bank are admitted in lane order, so their ranks are consecutive
-  // from 0 and pick consecutive slots from the queue tail.
-  wire [BANKS*FREE_WIDTH-1:0] queue_free;
-  // Occupancy is read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [BANKS*FREE_WIDTH-1:0] queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  [LANES*SLOT_WIDTH-1:0] c_rank;
-  reg  [      RANK_WIDTH-1:0] rank;
-  reg  [      FREE_WIDTH-1:0] lane_free;
-  reg                         marker_room;
-  wire                        c_marker_push;
+  // RANKS
+  // A lane's rank is the number of remaining lanes below it that go to its bank, so the lanes
+  // of one bank hold ranks 0, 1, 2 and so on. Everything here comes from registers.
+  reg [LANES*RANK_WIDTH-1:0] c_rank;
+  reg [      RANK_WIDTH-1:0] rank;
 
-  always @* begin : admission
+  always @* begin : ranks
     integer lane;
     integer other;
 
-    c_admit = {LANES{1'b0}};
-    c_rank  = {LANES * SLOT_WIDTH{1'b0}};
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       rank = {RANK_WIDTH{1'b0}};
       for (other = 0; other < lane; other = other + 1) begin
         rank = rank + {{(RANK_WIDTH - 1) {1'b0}}, c_remaining_reg[other] && c_below_reg[lane*LANES+other]};
       end
-      lane_free = queue_free[c_bank_reg[lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH]*FREE_WIDTH+:FREE_WIDTH];
-      c_rank[lane*SLOT_WIDTH+:SLOT_WIDTH] = rank[SLOT_WIDTH-1:0];
-      if (c_valid_reg && !c_marker_reg && c_remaining_reg[lane] &&
-          ({{FREE_WIDTH{1'b0}}, rank} < {{RANK_WIDTH{1'b0}}, lane_free})) begin
-        c_admit[lane] = 1'b1;
+      c_rank[lane*RANK_WIDTH+:RANK_WIDTH] = rank;
+    end
+  end
+
+  // Bit (b*PUSH_PORTS+r)*LANES+l: lane l holds rank r of bank b.
+  reg [BANKS*PUSH_PORTS*LANES-1:0] rank_lanes;
+
+  always @* begin : rank_select
+    integer bank;
+    integer port;
+    integer lane;
+
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin
+      for (port = 0; port < PUSH_PORTS; port = port + 1) begin
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          rank_lanes[(bank*PUSH_PORTS+port)*LANES+lane] = c_remaining_reg[lane] &&
+              (c_bank_reg[lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] == bank[BANK_INDEX_WIDTH-1:0]) &&
+              (c_rank[lane*RANK_WIDTH+:RANK_WIDTH] == port[RANK_WIDTH-1:0]);
+        end
+      end
+    end
+  end
+
+  // ADMISSION
+  // A queue takes its ranks below its space, and the rank equal to the space when the bank
+  // pops in the same cycle. Lanes not taken stay and try again in the next cycle.
+  wire [BANKS*PUSH_PORTS-1:0] rank_taken;
+  wire [           BANKS-1:0] queue_marker_room;
+  // Space and occupancy are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [BANKS*FREE_WIDTH-1:0] queue_free;
+  wire [BANKS*FREE_WIDTH-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                        marker_room = &queue_marker_room;
+  wire                        c_marker_push;
+
+  always @* begin : admission
+    integer lane;
+    integer slot;
+
+    c_admit = {LANES{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      for (slot = 0; slot < BANKS * PUSH_PORTS; slot = slot + 1) begin
+        c_admit[lane] = c_admit[lane] || (rank_lanes[slot*LANES+lane] && rank_taken[slot]);
       end
     end
     c_left = c_remaining_reg & ~c_admit;
-  end
-
-  // PUSH COUNTS
-  // A bank takes all of its waiting lanes or as many as fit. Counting the lanes from registers
-  // keeps the count off the admission path from bank_ready.
-  reg [BANKS*FREE_WIDTH-1:0] bank_pushes;
-
-  always @* begin : push_counts
-    integer bank;
-    integer lane;
-    reg [WAIT_WIDTH-1:0] waiting;
-    reg [FREE_WIDTH-1:0] space;
-
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      waiting = {WAIT_WIDTH{1'b0}};
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        waiting = waiting + {{(WAIT_WIDTH - 1) {1'b0}}, c_remaining_reg[lane] &&
-            (c_bank_reg[lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] == bank[BANK_INDEX_WIDTH-1:0])};
-      end
-      space = queue_free[bank*FREE_WIDTH+:FREE_WIDTH];
-      if (!c_valid_reg || c_marker_reg) begin
-        bank_pushes[bank*FREE_WIDTH+:FREE_WIDTH] = {FREE_WIDTH{1'b0}};
-      end else if ({{FREE_WIDTH{1'b0}}, waiting} < {{WAIT_WIDTH{1'b0}}, space}) begin
-        bank_pushes[bank*FREE_WIDTH+:FREE_WIDTH] = waiting[FREE_WIDTH-1:0];
-      end else begin
-        bank_pushes[bank*FREE_WIDTH+:FREE_WIDTH] = space;
-      end
-    end
-  end
-
-  always @* begin : marker_room_check
-    integer bank;
-
-    marker_room = 1'b1;
-    for (bank = 0; bank < BANKS; bank = bank + 1) begin
-      if (queue_free[bank*FREE_WIDTH+:FREE_WIDTH] == {FREE_WIDTH{1'b0}}) begin
-        marker_room = 1'b0;
-      end
-    end
   end
 
   assign c_marker_push = c_valid_reg && c_marker_reg && marker_room;
@@ -388,21 +373,41 @@ module csw_conflict #(
 
   // SIDE OUTPUTS
   // A beat's side updates leave with the beat, so they reach the bins ahead of its marker.
+  // Each side class has one group, so at most one lane of each class is selected.
   reg [              1:0] side_valid_reg;
   reg                     side_set_reg;
   reg [2*MERGE_WIDTH-1:0] side_weight_reg;
+  reg [              1:0] c_side_valid;
+  reg [2*MERGE_WIDTH-1:0] c_side_weight;
+
+  always @* begin : side_select
+    integer lane;
+    integer side_class;
+
+    c_side_valid  = 2'b00;
+    c_side_weight = {2 * MERGE_WIDTH{1'b0}};
+    for (side_class = 0; side_class < 2; side_class = side_class + 1) begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        c_side_valid[side_class] = c_side_valid[side_class] || c_side_lane_reg[2*lane+side_class];
+        c_side_weight[side_class*MERGE_WIDTH+:MERGE_WIDTH] =
+            c_side_weight[side_class*MERGE_WIDTH+:MERGE_WIDTH] |
+            ({MERGE_WIDTH{c_side_lane_reg[2*lane+side_class]}} &
+             c_weight_reg[lane*MERGE_WIDTH+:MERGE_WIDTH]);
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       side_valid_reg <= 2'b00;
     end else begin
-      side_valid_reg <= (c_done && !c_marker_reg) ? c_side_valid_reg : 2'b00;
+      side_valid_reg <= (c_done && !c_marker_reg) ? c_side_valid : 2'b00;
     end
   end
 
   always @(posedge clk) begin
     side_set_reg    <= set_reg;
-    side_weight_reg <= c_side_weight_reg;
+    side_weight_reg <= c_side_weight;
   end
 
   assign side_valid  = side_valid_reg;
@@ -410,52 +415,41 @@ module csw_conflict #(
   assign side_weight = side_weight_reg;
 
   // BANK QUEUES
-  reg [LANES*ENTRY_WIDTH-1:0] lane_entry;
-  reg [      ENTRY_WIDTH-1:0] marker_entry;
+  reg [LANES*PAYLOAD_WIDTH-1:0] lane_payload;
 
-  always @* begin : entries
+  always @* begin : payloads
     integer lane;
 
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_entry[lane*ENTRY_WIDTH+:ENTRY_WIDTH] = {
-        1'b0,
-        1'b0,
-        set_reg,
+      lane_payload[lane*PAYLOAD_WIDTH+:PAYLOAD_WIDTH] = {
         c_addr_reg[lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
         c_weight_reg[lane*MERGE_WIDTH+:MERGE_WIDTH]
       };
     end
-    marker_entry = {1'b1, c_read_error_reg, set_reg, {(BANK_ADDR_WIDTH + MERGE_WIDTH) {1'b0}}};
   end
 
   genvar queue;
   generate
     for (queue = 0; queue < BANKS; queue = queue + 1) begin : g_queue
-      localparam [BANK_INDEX_WIDTH-1:0] BANK_ID = queue;
-      wire [LANES-1:0] push_lanes;
       wire [ENTRY_WIDTH-1:0] entry;
-      genvar position;
-
-      for (position = 0; position < LANES; position = position + 1) begin : g_lane
-        assign push_lanes[position] = c_admit[position] &&
-            (c_bank_reg[position*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] == BANK_ID);
-      end
 
       csw_conflict_queue #(
           .LANES(LANES),
-          .ENTRY_WIDTH(ENTRY_WIDTH),
+          .PAYLOAD_WIDTH(PAYLOAD_WIDTH),
+          .PORTS(PUSH_PORTS),
           .DEPTH(QUEUE_DEPTH),
           .SLOT_WIDTH(SLOT_WIDTH),
           .FREE_WIDTH(FREE_WIDTH)
       ) u_queue (
           .clk(clk),
           .rst_n(rst_n),
-          .push_lanes(push_lanes),
-          .push_rank(c_rank),
-          .push_data(lane_entry),
-          .push_total(bank_pushes[queue*FREE_WIDTH+:FREE_WIDTH]),
+          .rank_lanes(rank_lanes[queue*PUSH_PORTS*LANES+:PUSH_PORTS*LANES]),
+          .lane_payload(lane_payload),
+          .push_set(set_reg),
+          .rank_taken(rank_taken[queue*PUSH_PORTS+:PUSH_PORTS]),
           .push_marker(c_marker_push),
-          .marker_data(marker_entry),
+          .marker_read_error(c_read_error_reg),
+          .marker_room(queue_marker_room[queue]),
           .free(queue_free[queue*FREE_WIDTH+:FREE_WIDTH]),
           .count(queue_count[queue*FREE_WIDTH+:FREE_WIDTH]),
           .pop_valid(bank_valid[queue]),

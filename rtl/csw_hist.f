@@ -14,6 +14,7 @@ rtl/csw_private_lane.v
 rtl/csw_private_tree.v
 rtl/csw_conflict.v
 rtl/csw_conflict_queue.v
+rtl/csw_conflict_tree.v
 rtl/csw_bins_bank.v
 rtl/csw_bins.v
 rtl/csw_twiddle_rom.v

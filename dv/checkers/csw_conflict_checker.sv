@@ -69,8 +69,7 @@ module csw_conflict_checker #(
       acc_valid && acc_marker |-> acc_lane_valid == {LANES{1'b0}});
 
   acc_read_error_on_marker :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acc_valid && acc_read_error |-> acc_marker);
+  assert property (@(posedge clk) disable iff (!rst_n) acc_valid && acc_read_error |-> acc_marker);
 
   genvar lane;
   generate
@@ -89,8 +88,7 @@ module csw_conflict_checker #(
 
   // SIDE UPDATES
   side_set_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      side_valid != 2'b00 |-> side_set == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) side_valid != 2'b00 |-> side_set == $past(
       set_reg
   ));
 
@@ -140,6 +138,12 @@ module csw_conflict_checker #(
       bank_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
           waiting_reg |-> bank_valid[bank] && payload == payload_reg);
+
+      // An undriven or unreset input of a queue shows here first.
+      bank_state_known :
+      assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+          {count, free, bank_valid[bank], bank_ready[bank]}
+      ));
 
       bank_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n) count <= QUEUE_DEPTH);

@@ -6,7 +6,8 @@ module tb;
   parameter LANES = 16;
   parameter SHARED_BINS = 4096;
   parameter BANKS = 16;
-  // 0 merge patterns, 1 replay and backpressure, 2 throughput, 3 reset in traffic
+  // 0 merge patterns, 1 replay and backpressure, 2 throughput, 3 reset in traffic,
+  // 4 full queues with toggling ready and markers
   parameter SCENARIO = 0;
   parameter BEATS = 4000;
 
@@ -195,8 +196,14 @@ module tb;
       expected = side_expect_over.pop_front();
     end
     if (expected.weight != weight || expected.job % 2 != set) begin
-      fail($sformatf("side %0d: got %0d set %0d, expected %0d set %0d", class_index, weight, set,
-                     expected.weight, expected.job % 2));
+      fail($sformatf(
+           "side %0d: got %0d set %0d, expected %0d set %0d",
+           class_index,
+           weight,
+           set,
+           expected.weight,
+           expected.job % 2
+           ));
     end
   endtask
 
@@ -239,16 +246,25 @@ module tb;
             mismatches = 0;
             check_sides_done(monitor_job);
             if (bank_read_error[bank] != exp_read_error[monitor_job%JOB_SLOTS]) begin
-              fail($sformatf("bank %0d: marker read error %0d for job %0d", bank,
-                             bank_read_error[bank], monitor_job));
+              fail($sformatf(
+                   "bank %0d: marker read error %0d for job %0d",
+                   bank,
+                   bank_read_error[bank],
+                   monitor_job
+                   ));
             end
             for (int bin = bank; bin < SHARED_BINS; bin += BANKS) begin
               if (obs_bins[monitor_set][bin] != exp_bins[monitor_job%JOB_SLOTS][bin]) begin
                 mismatches++;
                 if (mismatches <= 4) begin
-                  fail($sformatf("job %0d set %0d bin %0d: sum %0d, expected %0d", monitor_job,
-                                 monitor_set, bin, obs_bins[monitor_set][bin],
-                                 exp_bins[monitor_job%JOB_SLOTS][bin]));
+                  fail($sformatf(
+                       "job %0d set %0d bin %0d: sum %0d, expected %0d",
+                       monitor_job,
+                       monitor_set,
+                       bin,
+                       obs_bins[monitor_set][bin],
+                       exp_bins[monitor_job%JOB_SLOTS][bin]
+                       ));
                 end
               end
               obs_bins[monitor_set][bin] = 0;
@@ -381,7 +397,7 @@ module tb;
       end
       4: begin  // a few bins, random valid lanes
         for (int lane = 0; lane < LANES; lane++) begin
-          beat_bin[lane] = shared_bin ^ ($urandom % 4);
+          beat_bin[lane]   = shared_bin ^ ($urandom % 4);
           beat_valid[lane] = $urandom % 2;
         end
       end
@@ -396,7 +412,7 @@ module tb;
       end
       6: begin  // all side lanes of one class at full weight
         for (int lane = 0; lane < LANES; lane++) begin
-          beat_side[lane] = (group_size % 2) ? 2'b01 : 2'b10;
+          beat_side[lane]   = (group_size % 2) ? 2'b01 : 2'b10;
           beat_weight[lane] = (group_size % 3) ? WEIGHT_MIN : WEIGHT_MAX;
         end
       end
@@ -428,12 +444,17 @@ module tb;
   endfunction
 
   // BANK READY
+  // With ready_toggle set, each bank's ready alternates every ready_period cycles, with a
+  // phase of its own, instead of being drawn at random.
   int ready_low_percent;
+  bit ready_toggle;
+  int ready_period;
 
   always @(posedge clk) begin
     #0.1;
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_ready[bank] = ($urandom % 100) >= ready_low_percent;
+      if (ready_toggle) bank_ready[bank] = (((cycle + bank) / ready_period) % 2) == 0;
+      else bank_ready[bank] = ($urandom % 100) >= ready_low_percent;
     end
   end
 
@@ -504,8 +525,8 @@ module tb;
   endtask
 
   task automatic run_throughput();
-    int flat_beats = 200;
-    int flat_first;
+    int  flat_beats = 200;
+    int  flat_first;
     real rate;
     real target = (LANES >= 16) ? LARGE_TARGET : SMALL_TARGET;
 
@@ -544,6 +565,65 @@ module tb;
     send_marker(1'b0);
   endtask
 
+  // Distinct bins of one bank in every lane.
+  function automatic void one_bank(input int bank);
+    int start = $urandom % BANK_BINS;
+    fill_lanes($urandom % 4, 100);
+    for (int lane = 0; lane < LANES; lane++) begin
+      beat_bin[lane] = ((start + lane) % BANK_BINS) * BANKS + bank;
+    end
+  endfunction
+
+  // Queues stay full or nearly full while ready toggles, so ranks meet the space with and
+  // without a pop, and markers wait for room in every queue.
+  task automatic run_stress();
+    valid_gap_percent = 0;
+    for (int beat = 0; beat < BEATS; beat++) begin
+      case ((beat / 250) % 4)
+        0: begin
+          ready_toggle = 1'b1;
+          ready_period = 1;
+        end
+        1: begin
+          ready_toggle = 1'b1;
+          ready_period = 2 + (beat / 1000) % 3;
+        end
+        2: begin
+          ready_toggle = 1'b0;
+          ready_low_percent = 70;
+        end
+        default: begin
+          ready_toggle = 1'b0;
+          ready_low_percent = 95;
+        end
+      endcase
+      case ($urandom % 4)
+        0: one_bank(0);
+        1: one_bank($urandom % BANKS);
+        2: conflict_pattern(1);
+        default: begin
+          // most lanes in bank 0, the rest at random
+          fill_lanes($urandom % 4, 100);
+          for (int lane = 0; lane < LANES; lane++) begin
+            if ($urandom % 4 != 0) beat_bin[lane] = ($urandom % BANK_BINS) * BANKS;
+          end
+        end
+      endcase
+      send_beat();
+      case ($urandom % 8)
+        0: send_marker($urandom % 2);
+        1: begin
+          send_marker(1'b0);
+          send_marker(1'b1);
+          send_marker(1'b0);
+        end
+        default: ;
+      endcase
+    end
+    ready_toggle = 1'b0;
+    send_marker(1'b0);
+  endtask
+
   task automatic run_reset();
     for (int round = 0; round < 6; round++) begin
       ready_low_percent = 40;
@@ -569,6 +649,8 @@ module tb;
     beats_accepted = 0;
     valid_gap_percent = 0;
     ready_low_percent = 0;
+    ready_toggle = 1'b0;
+    ready_period = 1;
     beat_marker = 1'b0;
     beat_read_error = 1'b0;
     acc_valid = 1'b0;
@@ -578,7 +660,8 @@ module tb;
       0: run_merge();
       1: run_replay();
       2: run_throughput();
-      default: run_reset();
+      3: run_reset();
+      default: run_stress();
     endcase
     drain_and_check();
     $display("%0d beats accepted, %0d jobs", beats_accepted, jobs_accepted);
