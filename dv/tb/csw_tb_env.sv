@@ -179,7 +179,12 @@ package csw_tb_env_pkg;
       bit [31:0] status;
       bit [31:0] error_bits;
       bit [31:0] record;
+      // INIT_DONE is due at most 300 cycles after reset
       read_status(status);
+      while (!status[0] && axi.cycle - axi.reset_release_cycle < 300) begin
+        repeat (10) @(posedge axil_vif.clk);
+        read_status(status);
+      end
       if (!status[0] || status[1] || status[12:8] != 0 || status[20:16] != 0) begin
         csw_log::error($sformatf("STATUS %h at the end, expected INIT_DONE alone", status));
       end

@@ -269,7 +269,6 @@ package csw_tb_pkg;
     function void check_record(bit [31:0] record);
       csw_job job;
       bit [31:0] expected;
-      bit [31:0] mask = 32'hFFFF_FFFF;
       if (retired >= jobs.size()) begin
         csw_log::error($sformatf("record %h with no job outstanding", record));
         return;
@@ -277,9 +276,7 @@ package csw_tb_pkg;
       job = jobs[retired];
       retired++;
       expected = model.expected_record(job);
-      // The PRIVATE bit of an empty job is not specified
-      if (expected[RECORD_CONFIG_ERROR]) mask[RECORD_PRIVATE] = 0;
-      if ((record & mask) != (expected & mask)) begin
+      if (record != expected) begin
         csw_log::error($sformatf("record %h, expected %h for %s", record, expected,
                                  job.describe()));
       end
@@ -452,6 +449,7 @@ package csw_tb_pkg;
     longint last_beat_cycle = -1;
     longint beats_accepted = 0;
     longint irq_rise_cycle = -1;
+    longint reset_release_cycle = 0;
     bit irq_last = 0;
 
     function new(virtual csw_axi_if vif, csw_memory memory, csw_scoreboard scoreboard,
@@ -585,6 +583,7 @@ package csw_tb_pkg;
 
         if (reset_now) begin
           drop_all();
+          reset_release_cycle = cycle + 1;
           vif.arready <= 0;
           vif.rvalid <= 0;
           vif.rlast <= 0;
