@@ -87,6 +87,13 @@ Test                   What it checks
                        4x4 grid
 ``hist-flat``          flat gray frames on the private and the direct path
 ``hist-private``       private-path jobs with ``PRIV_BINS`` bins, and one bin
+``hist-sweep``         private jobs, random and flat, with sweep periods of 16,
+                       37, 100 and 250 cycles
+``hist-hazard``        same-bin updates 1 to 12 beats apart on both paths, and
+                       beats whose lanes hit distinct bins of one bank
+``hot-bin``            a flat frame of 4.5 million pixels (stride 0), so one
+                       private entry passes its flush threshold, with sweeps on
+``write-stall``        jobs and bin set swaps under a slow write channel
 ``spectral-random``    every even N from 4 to 64 with its whole basic pair set,
                        bit exact against the model and within the bound of the
                        fft2 value

@@ -352,6 +352,92 @@ package csw_tb_env_pkg;
       run_jobs(jobs);
     endtask
 
+    // Private jobs under frequent sweeps, some with one hot bin
+    task test_hist_sweep();
+      csw_job jobs[$];
+      int periods[4] = '{16, 37, 100, 250};
+      foreach (periods[p]) begin
+        registers.write_okay(REG_SWEEP_PERIOD, periods[p]);
+        jobs.delete();
+        for (int i = 0; i < 4; i++) begin
+          csw_job job = histogram(i % 4, $urandom_range(64, 200), $urandom_range(4, 24),
+                                  model.priv_bins, 1, 1, 1, 1, (i % 4) * 2, 0);
+          place(job, 0);
+          if (i % 2 == 0) fill_random(job);
+          else fill_flat(job, $urandom_range(0, 255) << ((i % 4) * 2));
+          jobs.push_back(job);
+        end
+        run_jobs(jobs);
+      end
+      registers.write_okay(REG_SWEEP_PERIOD, 0);
+    endtask
+
+    // Same-bin updates spaced 1 to 12 beats apart, and a beat of distinct bins in one bank
+    task test_hist_hazard();
+      csw_job jobs[$];
+      int lanes_per_beat = model.bus_bytes / 2;
+      for (int spacing = 1; spacing <= 12; spacing++) begin
+        for (int path = 0; path < 2; path++) begin
+          csw_job job = histogram(3, lanes_per_beat * 24, 2,
+                                  path ? model.priv_bins : model.shared_bins, 1, 1, 1, 1, 0, 0);
+          int hot = $urandom_range(0, model.priv_bins - 1);
+          place(job, 0);
+          fill_random(job);
+          for (int row = 0; row < job.height; row++) begin
+            for (int column = 0; column < job.width; column++) begin
+              longint unsigned address = model.row_address(job, row) + 2 * column;
+              int beat = column / lanes_per_beat;
+              int value = (beat % spacing == 0) ? hot : $urandom_range(0, job.value_bins - 1);
+              memory.write_byte(address, value[7:0]);
+              memory.write_byte(address + 1, value[15:8]);
+            end
+          end
+          jobs.push_back(job);
+        end
+      end
+      for (int i = 0; i < 6; i++) begin
+        csw_job job = histogram(3, lanes_per_beat * 32, 3, model.shared_bins, 1, 1, 1, 1, 0, 0);
+        int base = $urandom_range(0, model.banks - 1);
+        place(job, 0);
+        for (int row = 0; row < job.height; row++) begin
+          for (int column = 0; column < job.width; column++) begin
+            longint unsigned address = model.row_address(job, row) + 2 * column;
+            int value = (base + model.banks * ((column + row) % lanes_per_beat)) % model.shared_bins;
+            memory.write_byte(address, value[7:0]);
+            memory.write_byte(address + 1, value[15:8]);
+          end
+        end
+        jobs.push_back(job);
+      end
+      run_jobs(jobs);
+    endtask
+
+    // One bin passes the private flush threshold; stride 0 repeats one flat row
+    task test_hot_bin();
+      csw_job jobs[$];
+      csw_job job = histogram(0, 4096, 1100, model.priv_bins, 1, 1, 1, 1, 0, 0);
+      job.stride = 0;
+      place(job, 0);
+      fill_flat(job, 200);
+      jobs.push_back(job);
+      registers.write_okay(REG_SWEEP_PERIOD, 333);
+      stall_limit = 3000000;
+      axi.set_random(0);
+      run_jobs(jobs);
+      registers.write_okay(REG_SWEEP_PERIOD, 0);
+    endtask
+
+    // Bin set swaps while the write channel is slow
+    task test_write_stall();
+      csw_job jobs[$];
+      axi.aw_ready_percent = 10;
+      axi.w_ready_percent = 10;
+      axi.write_latency_min = 50;
+      axi.write_latency_max = 300;
+      for (int i = 0; i < 10; i++) jobs.push_back((i % 4 == 3) ? random_spectral() : random_histogram());
+      run_jobs(jobs);
+    endtask
+
     // SPECTRAL CASES
     task load_case(string path, ref csw_job jobs[$]);
       int file;
