@@ -62,9 +62,10 @@ csw_fetch        large  775.7        7,121    0       ``make synth SYNTH_UNITS=c
 csw_fetch        small  833.4        4,049    0       ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=small``
 csw_index        large  1,139.0      28,580   0       ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=large``
 csw_index        small  1,193.8      10,923   0       ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=small``
-csw_private      both   no RTL       --       --      --
-csw_conflict     large  -151.1       100,746  0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=large``
-csw_conflict     small  1,124.4      19,327   0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=small``
+csw_private      large  not built    --       --      ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=large``
+csw_private      small  848.7        33,341   0       ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=small``
+csw_conflict     large  -42.9        102,681  0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=large``
+csw_conflict     small  1,111.8      18,573   0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=small``
 csw_bins         large  1,247.6      24,780   64      ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=large``
 csw_bins         small  1,322.8      12,506   16      ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=small``
 csw_out          large  -85.6        35,326   0       ``make synth SYNTH_UNITS=csw_out SYNTH_BUILDS=large``
@@ -81,19 +82,22 @@ csw_regs (both builds)
   behind a RAM wrapper or be written so that no single array exceeds the
   limit (for example split into two arrays of fields).
 
+csw_private (large)
+  Synthesis stops because the output FIFO (``u_out``, a ``csw_fifo``) holds
+  5,520 bits in one array, over the 4,096-bit limit. Its depth or width
+  should be cut, or the FIFO split into two of narrower entries.
+
 csw_conflict (large)
-  59 endpoints fail, all from ``bank_ready`` through the admission logic into
-  the bank queue counts (``g_queue[*].u_queue.count_reg``) and the side
-  weight register. The path counts the entry popped in the same cycle into
-  the free space, compares every lane's rank against it, and then adds the
-  admitted lanes into the queue count with a chain of 16 single-bit
-  increments (about ten full adders in series). About 1.9 ns of the path is
-  logic after the 781 ps input budget. Because ``bank_ready`` is a register
-  output of csw_bins, the path should pass in the whole design. The push
-  count should still be formed as a balanced popcount of the admitted mask,
-  which would give the unit margin on its own. The merge adder tree
-  (``u_input.main_data_reg`` to ``b_sum_reg``) passes by only 4 ps in the
-  layout estimate and is the next path to watch.
+  13 endpoints fail. The worst is the merge step (``u_input.main_data_reg``
+  to ``b_sum_reg`` and ``b_carry_reg``, -42.9 ps). In one cycle it compares
+  the 12-bit bins of all 120 lane pairs, masks each lane's operands with the
+  result, and runs the six levels of 3:2 compressors. The compare should be
+  registered on its own (``same_group`` and ``a_head`` into a stage of their
+  own), leaving the compressor tree a whole cycle. The other 11 endpoints run
+  from ``bank_ready`` through the free space and the lane ranks into the
+  queue slot writes (``g_queue[*].u_queue.storage``, -19.9 ps at worst). That
+  path starts after the 781 ps input budget, but ``bank_ready`` is a register
+  output of csw_bins, so it should pass in the whole design.
 
 csw_out (large)
   24 endpoints fail, all in the combine step. The worst is the high partial
@@ -110,8 +114,8 @@ csw_out (large)
 Whole design
 ------------
 
-``make synth`` was not run to the end, because csw_private has no RTL yet and
-csw_regs does not build. The figures go here once both are in.
+``make synth`` does not finish yet, because csw_regs and csw_private (large
+build) stop on the memory limit above. The figures go here once both build.
 
 Layout
 ------
@@ -125,11 +129,20 @@ passes when the router reports no DRC violation, every signal net is routed,
 no setup or hold slack is negative at either corner, and the routed netlist
 is proved equal to the RTL.
 
-=========  =====  ==========  =========  ==========  =========  ===  ========  ===========
-Unit       Build  WC setup    WC hold    BC setup    BC hold    DRC  Unrouted  Equivalence
-=========  =====  ==========  =========  ==========  =========  ===  ========  ===========
-csw_fetch  large  743.09      53.80      878.15      3.74       0    0         proved
-=========  =====  ==========  =========  ==========  =========  ===  ========  ===========
+=========  =====  ==========  =========  ==========  =========  ======  ========  ===========
+Unit       Build  WC setup    WC hold    BC setup    BC hold    DRC     Unrouted  Equivalence
+=========  =====  ==========  =========  ==========  =========  ======  ========  ===========
+csw_fetch  large  743.09      53.80      878.15      3.74       0       0         proved
+csw_index  large  1,000.08    81.52      1,416.73    15.68      0       0         not run
+csw_out    large  204.86      74.19      751.42      13.67      0       0         not run
+csw_bins   large  --          --         --          --         8,222   --        not run
+=========  =====  ==========  =========  ==========  =========  ======  ========  ===========
 
-Measured by ``make pnr PNR_UNITS=csw_fetch PNR_BUILD=large``. The other units
-were not laid out yet.
+Each row was measured by ``make pnr PNR_UNITS=<unit> PNR_BUILD=large``.
+The csw_out layout closes with 205 ps to spare, although its synthesis
+figure above is negative, because the layout buffers the high fan-out nets
+that the synthesis report times unbuffered. The csw_bins layout does not
+close. The router leaves 8,222 violations, nearly all on M4 at the pins and
+power connections of the 64 register files, so extraction refuses the
+layout and no slack is reported. The register files need more room around
+their pins than the 2 um halo gives.
