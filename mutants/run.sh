@@ -69,7 +69,11 @@ PY
     printf '%s\tkilled\n' "$id" >>"$results"
     killed=$((killed + 1))
   elif [ $ran -eq 1 ] && [[ "$result" == PASS* ]]; then
-    if grep -q -E "^$id\b" mutants/waivers.txt 2>/dev/null; then
+    module=$(grep -P "^$id\t" mutants/equivalent.txt 2>/dev/null | cut -f2)
+    if [ -n "$module" ] && mutants/prove.sh "$id" "$module" "$root/$work/$id.eqy"; then
+      echo "EQUIVALENT $id (proved by eqy)"
+      printf '%s\tequivalent\n' "$id" >>"$results"
+    elif grep -q -E "^$id\b" mutants/waivers.txt 2>/dev/null; then
       echo "WAIVED $id ($(grep -E "^$id\b" mutants/waivers.txt | cut -f2-))"
       printf '%s\twaived\n' "$id" >>"$results"
     else

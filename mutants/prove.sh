@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# Prove a surviving mutant equivalent to the design with eqy (Yosys equivalence, SAT to a fixed depth).
+# usage: mutants/prove.sh ID MODULE WORK_DIR
+set -euo pipefail
+cd "$(dirname "$0")/.."
+id=$1
+module=$2
+work=$3
+row=$(grep -P "^$id\t" mutants/table.tsv)
+file=$(echo "$row" | cut -f2)
+number=$(echo "$row" | cut -f3)
+new=$(echo "$row" | cut -f6)
+rm -rf "$work"
+mkdir -p "$work"
+cp "$file" "$work/gold.v"
+cp "$file" "$work/gate.v"
+line=$(sed -n "${number}p" "$file")
+indent=${line%%[! ]*}
+python3 - "$work/gate.v" "$number" "$indent$new" <<'PY'
+import sys
+path, number, text = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+lines[number - 1] = text
+open(path, "w").write("\n".join(lines))
+PY
+include=$(pwd)/rtl/include
+cat >"$work/$id.eqy" <<EQY
+[gold]
+read_verilog -I $include gold.v
+prep -top $module
+
+[gate]
+read_verilog -I $include gate.v
+prep -top $module
+
+[strategy sat]
+use sat
+depth 5
+EQY
+(cd "$work" && timeout 900 eqy -f "$id.eqy" >"$id.log" 2>&1)
+grep -q 'Successfully proved designs equivalent' "$work/$id.log"
