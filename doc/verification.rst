@@ -48,10 +48,12 @@ The memory model checks every burst against the specification:
   last word, ``wlast`` on the last beat, ``awvalid`` no later than the first
   ``wvalid`` of its burst. Because every strobed byte must lie in a job's
   output region, nothing else in memory can be written.
-* Every ``valid`` and ``ready`` output low while in reset.
+* Every ``valid`` and ``ready`` output of both masters and of the register
+  slave low while in reset.
 
 Each record must arrive only after the write response of the job's last
-burst. At the end of a test ``STATUS`` must show ``INIT_DONE`` alone,
+burst. ``STATUS.IRQ`` must stay clear while ``IRQ_ENABLE`` is 0. At the end
+of a test ``STATUS`` must show ``INIT_DONE`` alone,
 ``DONE_HEAD`` must read 0 and ``ERROR`` must hold exactly the error bits of the
 records since reset. The test then clears ``ERROR`` by W1C and reads it back.
 
@@ -87,6 +89,10 @@ Test                   What it checks
                        4x4 grid
 ``hist-flat``          flat gray frames on the private and the direct path
 ``hist-private``       private-path jobs with ``PRIV_BINS`` bins, and one bin
+``hist-wrap``          ROI rows that wrap past the top of the 40-bit address
+                       space
+``descriptor-reuse``   pushes after changing only the output base, with push
+                       data that has no bit 0
 ``hist-sweep``         private jobs, random and flat, with sweep periods of 16,
                        37, 100 and 250 cycles
 ``hist-hazard``        same-bin updates 1 to 12 beats apart on both paths, and

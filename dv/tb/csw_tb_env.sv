@@ -18,6 +18,7 @@ package csw_tb_env_pkg;
     int outstanding_limit = 16;
     int stall_limit = 400000;
     int measure_failures = 0;
+    bit [1:0] irq_enable = 0;
 
     function new(bit small_build, virtual csw_axil_if axil_vif, virtual csw_axi_if axi_vif);
       this.small_build = small_build;
@@ -152,6 +153,7 @@ package csw_tb_env_pkg;
         bit [31:0] status;
         read_status(status);
         scoreboard.coverage.queue_cg.sample(status[12:8], 0);
+        if (irq_enable == 0 && status[24]) csw_log::error($sformatf("STATUS.IRQ set with IRQ_ENABLE 0, STATUS %h", status));
         if (status[20:16] > 0) begin
           for (int i = 0; i < status[20:16]; i++) begin
             pop_record();
@@ -438,6 +440,64 @@ package csw_tb_env_pkg;
       run_jobs(jobs);
     endtask
 
+    // Rows that wrap past the top of the 40-bit address space
+    task test_hist_wrap();
+      csw_job jobs[$];
+      for (int i = 0; i < 4; i++) begin
+        csw_job job = histogram(i, 100 + 7 * i, 6, 64, 2, 1, 50, 1, 2, 0);
+        job.stride = 200 * job.pixel_bytes();
+        place(job, 0);
+        job.source = ((64'd1 << 40) - 3 * job.stride - 38 * i) & ADDR_MASK;
+        fill_random(job);
+        jobs.push_back(job);
+      end
+      run_jobs(jobs);
+    endtask
+
+    // Descriptor registers keep their values, so one field and a push make a new job
+    task test_descriptor_reuse();
+      csw_job first = histogram(2, 80, 5, 100, 1, 1, 1, 1, 3, 10);
+      place(first, 6);
+      fill_random(first);
+      write_descriptor(first);
+      scoreboard.add_job(first);
+      registers.write_okay(REG_DESC_PUSH, 1);
+      for (int i = 0; i < 3; i++) begin
+        csw_job again = new();
+        again.mode = first.mode;
+        again.format = first.format;
+        again.shift = first.shift;
+        again.tag = first.tag;
+        again.width = first.width;
+        again.height = first.height;
+        again.stride = first.stride;
+        again.source = first.source;
+        again.value_bins = first.value_bins;
+        again.offset = first.offset;
+        again.tiles_x = first.tiles_x;
+        again.tiles_y = first.tiles_y;
+        again.tile_width = first.tile_width;
+        again.tile_height = first.tile_height;
+        again.destination = allocate_destination(model.word_count(first) + 4);
+        registers.write_okay('h114, again.destination[31:0]);
+        registers.write_okay('h118, again.destination[39:32]);
+        scoreboard.add_job(again);
+        registers.write_okay(REG_DESC_PUSH, 32'h0100_0000);
+      end
+      begin
+        csw_job none[$];
+        int popped = 0;
+        while (popped < 4) begin
+          bit [31:0] status;
+          read_status(status);
+          if (status[20:16] > 0) begin
+            pop_record();
+            popped++;
+          end else repeat (20) @(posedge axil_vif.clk);
+        end
+      end
+    endtask
+
     // SPECTRAL CASES
     task load_case(string path, ref csw_job jobs[$]);
       int file;
@@ -634,12 +694,14 @@ package csw_tb_env_pkg;
       begin
         bit [31:0] status;
         registers.write_okay(REG_IRQ_ENABLE, 2);
+        irq_enable = 2;
         read_status(status);
         if (!status[24] || axil_vif.irq !== 1) csw_log::error($sformatf("no irq with ERROR.CONFIG set, STATUS %h", status));
         registers.write_okay(REG_ERROR, 32'h2);
         read_status(status);
         if (status[24] || axil_vif.irq !== 0) csw_log::error($sformatf("irq stays after ERROR is cleared, STATUS %h", status));
         registers.write_okay(REG_IRQ_ENABLE, 0);
+        irq_enable = 0;
         scoreboard.error_base = scoreboard.retired;
       end
     endtask
@@ -683,6 +745,9 @@ package csw_tb_env_pkg;
       registers.read_okay(REG_ERROR, error_bits);
       $display("CSW_INFO after 20 pushes STATUS %h ERROR %h", status, error_bits);
       scoreboard.coverage.queue_cg.sample(status[12:8], error_bits[0]);
+      if (!status[2] || status[12:8] != 16) begin
+        csw_log::error($sformatf("STATUS %h after 20 pushes, expected DESC_FULL and DESC_COUNT 16", status));
+      end
       if (!error_bits[0]) begin
         csw_log::error("no QUEUE_OVERFLOW after 20 pushes behind a long job");
         return;
@@ -754,6 +819,7 @@ package csw_tb_env_pkg;
       csw_job job;
       axi.set_random(0);
       registers.write_okay(REG_IRQ_ENABLE, 1);
+      irq_enable = 1;
 
       job = frame(model.priv_bins, 0);
       fill_random(job);
@@ -788,6 +854,7 @@ package csw_tb_env_pkg;
       fill_random(job);
       measure_job(job, "spectral-n64-p8", 0.0, 1, 400);
       registers.write_okay(REG_IRQ_ENABLE, 0);
+      irq_enable = 0;
     endtask
 
     // 256x256 12-bit frame with bus-aligned rows

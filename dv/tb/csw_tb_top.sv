@@ -110,6 +110,18 @@ module tb;
     end
   end
 
+  // Register slave outputs in reset
+  logic reset_seen = 0;
+  always @(negedge clk) begin
+    if (!rst_n && reset_seen) begin
+      if (axil.awready !== 0 || axil.wready !== 0 || axil.bvalid !== 0 || axil.arready !== 0 ||
+          axil.rvalid !== 0) begin
+        csw_log::error("register slave ready or valid high in reset");
+      end
+    end
+    reset_seen <= !rst_n;
+  end
+
   csw_env env;
   string test_name;
 
@@ -192,6 +204,8 @@ module tb;
       "spectral-maximum": env.test_spectral("maximum", 4, 64);
       "mixed": env.test_mixed();
       "hist-sweep": env.test_hist_sweep();
+      "hist-wrap": env.test_hist_wrap();
+      "descriptor-reuse": env.test_descriptor_reuse();
       "hist-hazard": env.test_hist_hazard();
       "hot-bin": env.test_hot_bin();
       "write-stall": env.test_write_stall();

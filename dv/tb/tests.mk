@@ -7,7 +7,7 @@ TOP_MACROS := dv/macros/fakeregfile_128x64.v
 TOP_CASES := dv/tests/cases
 
 TOP_TESTS := registers hist-random hist-offsets hist-tiles hist-full-bins hist-flat \
-  hist-private hist-sweep hist-hazard hot-bin write-stall spectral-random spectral-maximum mixed bad-descriptors read-error \
+  hist-private hist-wrap descriptor-reuse hist-sweep hist-hazard hot-bin write-stall spectral-random spectral-maximum mixed bad-descriptors read-error \
   write-error queue-overflow reset measure model-spectral
 
 top_seed = $(if $(filter small,$(1)),$(words x $(2) $(TOP_TESTS)),$(words $(2) $(TOP_TESTS)))
