@@ -209,22 +209,69 @@ task automatic test_completion();
   if (latency > WORDS + 12) fail("end flush exceeded its budget");
 endtask
 
-// Model counterexample: a flush whose write is still ahead while the word is
-// already clean, followed at every spacing by a pixel op on the same word.
-task automatic test_model_flush_then_pixel();
+// Model counterexample with whole-word writes: a sweep flush of a word,
+// then a pixel op on the sibling bin at every spacing, which must not write
+// the flushed bin back. The sweep period leaves the word alone afterwards, so
+// the end flush reads it from the RAM.
+task automatic test_model_flush_then_sibling();
   job_t job;
+  beat_t b;
   int spacing;
-  int index;
-  for (spacing = 0; spacing < 8; spacing++) begin
-    job = new_job(1'b1, 1);
+  for (spacing = 0; spacing < 20; spacing++) begin
+    job = new_job(1'b1, 12);
     push_job(job);
-    send(job, hot_beat(2, 11));
-    idle(3);
-    for (index = 0; index < 6; index++) begin
-      send(job, hot_beat(2 + index[0], 13));
-      idle(spacing);
-    end
+    b = new_beat();
+    b.lane_valid[1] = 1'b1;
+    b.bin[1] = 2;
+    b.weight[1] = 3;
+    send(job, b);
+    idle(spacing);
+    b = new_beat();
+    b.lane_valid[1] = 1'b1;
+    b.bin[1] = 3;
+    b.weight[1] = 5;
+    send(job, b);
+    idle(8);
     send_marker(job);
+  end
+endtask
+
+// Model counterexample without forwarding from stage 5: a sweep or end
+// flush of a word, then the next job's first op on that word at every
+// spacing, which must not see the flushed value again.
+task automatic test_model_next_job_after_flush();
+  job_t job;
+  job_t next_job;
+  beat_t b;
+  int spacing;
+  int period;
+  for (period = 0; period < 3; period++) begin
+    for (spacing = 0; spacing < 8; spacing++) begin
+      job = new_job(1'b1, period);
+      next_job = new_job(1'b1, period);
+      push_job(job);
+      push_job(next_job);
+      b = new_beat();
+      b.lane_valid = 2'b10;
+      b.bin[1] = 0;
+      b.weight[1] = 3;
+      send(job, b);
+      b = new_beat();
+      b.lane_valid = 2'b11;
+      b.bin[0] = 1;
+      b.bin[1] = 1;
+      b.weight[0] = 1;
+      b.weight[1] = 1;
+      send(job, b);
+      send_marker(job);
+      idle(spacing);
+      b = new_beat();
+      b.lane_valid = 2'b10;
+      b.bin[1] = 0;
+      b.weight[1] = 7;
+      send(next_job, b);
+      send_marker(next_job);
+    end
   end
 endtask
 
@@ -239,7 +286,8 @@ task automatic run_test(input string name);
     "random": test_random();
     "throughput": test_throughput();
     "completion": test_completion();
-    "model-flush-then-pixel": test_model_flush_then_pixel();
+    "model-flush-then-sibling": test_model_flush_then_sibling();
+    "model-next-job-after-flush": test_model_next_job_after_flush();
     default: fail({"unknown test ", name});
   endcase
 endtask
