@@ -64,8 +64,8 @@ csw_index        large  1,139.0      28,580   0       ``make synth SYNTH_UNITS=c
 csw_index        small  1,193.8      10,923   0       ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=small``
 csw_private      large  not built    --       --      ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=large``
 csw_private      small  848.7        33,341   0       ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=small``
-csw_conflict     large  -42.9        102,681  0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=large``
-csw_conflict     small  1,111.8      18,573   0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=small``
+csw_conflict     large  1,044.2      78,316   0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=large``
+csw_conflict     small  1,150.8      16,661   0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=small``
 csw_bins         large  1,247.6      24,780   64      ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=large``
 csw_bins         small  1,322.8      12,506   16      ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=small``
 csw_out          large  -85.6        35,326   0       ``make synth SYNTH_UNITS=csw_out SYNTH_BUILDS=large``
@@ -86,18 +86,6 @@ csw_private (large)
   Synthesis stops because the output FIFO (``u_out``, a ``csw_fifo``) holds
   5,520 bits in one array, over the 4,096-bit limit. Its depth or width
   should be cut, or the FIFO split into two of narrower entries.
-
-csw_conflict (large)
-  13 endpoints fail. The worst is the merge step (``u_input.main_data_reg``
-  to ``b_sum_reg`` and ``b_carry_reg``, -42.9 ps). In one cycle it compares
-  the 12-bit bins of all 120 lane pairs, masks each lane's operands with the
-  result, and runs the six levels of 3:2 compressors. The compare should be
-  registered on its own (``same_group`` and ``a_head`` into a stage of their
-  own), leaving the compressor tree a whole cycle. The other 11 endpoints run
-  from ``bank_ready`` through the free space and the lane ranks into the
-  queue slot writes (``g_queue[*].u_queue.storage``, -19.9 ps at worst). That
-  path starts after the 781 ps input budget, but ``bank_ready`` is a register
-  output of csw_bins, so it should pass in the whole design.
 
 csw_out (large)
   24 endpoints fail, all in the combine step. The worst is the high partial
@@ -121,7 +109,7 @@ Layout
 ------
 
 The layout runs unit by unit, because the large build is far past 40,000
-cells (csw_conflict alone has about 100,000). One config
+cells (csw_conflict alone has about 78,000 in the large build). One config
 (``syn/layout/config.mk``) and the SDC above serve every unit. It takes the
 synthesized netlist, times the corners ``WC`` and ``BC``, places the
 register files with a 2 um halo, and repairs hold to a 20 ps margin. A run
