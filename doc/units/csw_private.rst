@@ -1,0 +1,173 @@
+csw_private
+===========
+
+csw_private sits between csw_index and csw_conflict. In a private job every
+lane adds its weight into its own array of 24-bit bins, and the unit sends
+sums on to the shared store only when a bin reaches half range, when a
+periodic sweep runs, and at the end of the job. A direct job passes through
+beat for beat. The unit is ``rtl/csw_private.v``, with one lane's RAM and
+read-modify-write in ``rtl/csw_private_lane.v`` and the word-flush adder tree
+in ``rtl/csw_private_tree.v``.
+
+Ports
+-----
+
+The streams are the lane updates and accumulate updates of the
+microarchitecture notes, and the job context takes ``job_private`` and
+``job_sweep_period``.
+
+=====================  ===============================  =====  =====
+Port                   Width                            Large  Small
+=====================  ===============================  =====  =====
+``upd_bin``            ``LANES x BIN_INDEX_WIDTH``      16x12  4x10
+``upd_weight``         ``LANES x 17``                   16x17  4x17
+``acc_bin``            ``LANES x BIN_INDEX_WIDTH``      16x12  4x10
+``acc_weight``         ``LANES x UPDATE_WIDTH``         16x28  4x26
+``job_sweep_period``   24                               24     24
+=====================  ===============================  =====  =====
+
+* ``job_ready`` is high while the two-entry context FIFO has room. The
+  context is popped when the job's marker is issued.
+* ``init_done`` rises ``PRIV_BINS/2`` cycles after reset (128 and 32), once
+  every word of every lane has been written with 0. No update is accepted
+  before that.
+* ``acc_valid`` comes from an 8-entry output FIFO. The pipeline never stalls
+  after issue, because every op in flight holds a credit in that FIFO.
+
+Storage
+-------
+
+Each lane has a ``csw_ram_1r1w`` of ``PRIV_BINS/2`` words of 48 bits, bins
+``2w`` and ``2w+1`` in the low and high half of word ``w``. The large build
+maps it to one ``fakeregfile_128x64`` per lane, the small build to flops.
+A pixel op writes only its own half through the write mask, and a word flush
+writes both halves with 0.
+
+The dirty vector has one flop per word, shared by all lanes. A pixel op sets
+the bit of every word its private lanes touch, and a word flush clears the
+bit of its word. Both take effect at issue, where ops are in order, so a
+younger mark can never be lost to an older clear.
+
+Pipeline
+--------
+
+One op is issued a cycle and all lanes move in lockstep.
+
+=====  ================================================================
+Cycle  Work
+=====  ================================================================
+0      select the op, read the word in every lane, update the dirty vector
+1      RAM read in progress
+2      read data, forwarding per half, 24-bit add, threshold test
+3      RAM write, first adder-tree stage of a word flush
+4      second adder-tree stage
+5      beat formed and pushed into the output FIFO
+=====  ================================================================
+
+* **Forwarding.** A read issued at cycle t misses the writes of the ops
+  issued at t-1, t-2 and t-3, which sit in stages 3, 4 and 5 when the op
+  reaches stage 2. Each half is taken from the youngest of those stages that
+  wrote it (a flush of the word gives 0), otherwise from the RAM.
+* **Threshold.** The new value fits in 24 bits because the stored value is
+  below 2^22 in magnitude and a weight below 2^16. It has reached 2^22
+  exactly when bits 23 and 22 differ. The whole value is then sent on that
+  lane with the lane's bin, and 0 is written.
+* **Word flush.** Both bins of word ``w`` are read in all lanes, each summed
+  over the lanes by a two-stage tree of four-input adds (26 then 28 bits in
+  the large build), and sent as one beat on lanes 0 and 1 with bins ``2w``
+  and ``2w+1``.
+
+Ops
+---
+
+==============  ====================================================================
+Op              Output beat at cycle 5
+==============  ====================================================================
+direct          the input beat, weights sign-extended to ``UPDATE_WIDTH``
+pixel           side lanes as they came in, plus one lane per threshold flush
+word flush      lanes 0 and 1, sums of bins ``2w`` and ``2w+1``
+marker          marker with the read-error bit
+==============  ====================================================================
+
+Lanes with a zero word-flush sum are dropped, and a beat left with no lane is
+not pushed. Side lanes of a private job never touch the arrays.
+
+Sweep and end flush
+-------------------
+
+* **Sweep.** While a private job is at the head of the context FIFO and its
+  period is not 0, a counter runs. When it reaches the period and no pass is
+  running, the pass snapshots the dirty vector and the counter restarts. The
+  pass issues one flush a cycle for the lowest snapshot word still pending.
+  It takes the op slot whether or not a beat is waiting, so a pass costs at
+  most one intake cycle per dirty word.
+* **End flush.** When a private job's marker arrives, the unit takes a
+  snapshot of the dirty vector in that cycle (and drops any sweep pass), then
+  issues one flush a cycle for every dirty word, then the marker. The marker
+  beat is held on the input until it is issued, so the next job's beats wait
+  behind it. Because the dirty marks are made at issue, the end flush need
+  not wait for the job's ops to leave the pipeline. Forwarding gives each
+  flush the values of the ops ahead of it.
+* Measured in the unit testbench with every word dirty in every lane, the
+  marker leaves 136 cycles after it arrives in the large build and 40 in the
+  small build.
+
+What the models found
+---------------------
+
+Two Murphi models (run by ``make model``) check the protocol at 2 lanes, one
+private word and 2 bin sets. The message model covers csw_private, the
+csw_conflict bank queues and csw_bins as atomic steps. The pipeline model
+covers the stages above and the csw_bins accumulate pipeline cycle by cycle.
+Each model's header says what it leaves out. Both pass (about 1.2 and 1.4
+million states, under a minute each with two threads).
+
+* The dispatcher must not start a job on a set before that set has been read
+  out. Our first message model let it, and a bank saw the new job's update
+  before it retired the old marker. The unit relies on that order and does
+  not check it.
+* The model forced the choice of where dirty marks and clears take effect.
+  We do both at issue, so the end flush starts one cycle after the marker
+  arrives.
+* With whole-word writes the model loses a count when a pixel op on the
+  sibling bin follows a word flush (the R2 fault of the plan review). Test
+  ``private-model-flush-then-sibling`` repeats that trace at every spacing.
+* Without forwarding from stage 5 the next job's first op on a word, three
+  cycles after that word's last flush, sees the flushed value again. Test
+  ``private-model-next-job-after-flush`` repeats it.
+* The csw_bins accumulate forwarding must compare the bin set as well as the
+  address. Without that the model sums one job's flush into the next job's
+  set. That check belongs to the csw_bins tests.
+
+Tests
+-----
+
+The unit testbench (``dv/units/private``) runs every case in both builds.
+Its scoreboard sums everything that leaves on ``acc_*`` per bin and per side
+bin, and compares it with the sum of everything sent in when the job's marker
+leaves. Direct jobs are also compared beat for beat.
+
+==============================  ===============================================
+Test                            Case
+==============================  ===============================================
+``spacing``                     same-bin and sibling-bin pairs at spacing 1 to
+                                8, with bubbles or other words between, also
+                                across the threshold
+``flush-race``                  a threshold crossing at every offset from a
+                                sweep read or the end flush
+``hot-sweep``                   a hot bin crossing its threshold during short
+                                sweep periods
+``pipeline-full``               sweep and end flush with the output stalled
+                                70% of cycles
+``back-to-back``                private and direct jobs in both orders, read
+                                errors, empty jobs
+``random``                      mixed jobs, random weights, gaps, sweep
+                                periods and backpressure
+``throughput``                  4,096 random beats over every private bin,
+                                sweep off, must take one beat a cycle
+``completion``                  every word dirty, marker latency at most
+                                ``PRIV_BINS/2 + 12`` cycles
+``model-*``                     the model counterexamples above
+==============================  ===============================================
+
+Measured: 4,096 beats in 4,096 cycles in both builds.
