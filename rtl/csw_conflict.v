@@ -312,7 +312,8 @@ module csw_conflict #(
     end
   end
 
-  // Bit (b*PUSH_PORTS+r)*LANES+l: lane l holds rank r of bank b.
+  // Bit (b*PUSH_PORTS+r)*LANES+l: lane l holds rank r of bank b. Lane l has at most l lanes
+  // below it, so the terms with l < r are left out and the crossbar loses those inputs.
   reg [BANKS*PUSH_PORTS*LANES-1:0] rank_lanes;
 
   always @* begin : rank_select
@@ -323,7 +324,7 @@ module csw_conflict #(
     for (bank = 0; bank < BANKS; bank = bank + 1) begin
       for (port = 0; port < PUSH_PORTS; port = port + 1) begin
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          rank_lanes[(bank*PUSH_PORTS+port)*LANES+lane] = c_remaining_reg[lane] &&
+          rank_lanes[(bank*PUSH_PORTS+port)*LANES+lane] = (lane >= port) && c_remaining_reg[lane] &&
               (c_bank_reg[lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] == bank[BANK_INDEX_WIDTH-1:0]) &&
               (c_rank[lane*RANK_WIDTH+:RANK_WIDTH] == port[RANK_WIDTH-1:0]);
         end

@@ -10,18 +10,18 @@ module csw_conflict_tree #(
 
   // Each level turns every full group of three rows into two and passes the rest on.
   function integer level_rows;
-    input integer rows;
+    input integer row_count;
     begin
-      level_rows = 2 * (rows / 3) + rows % 3;
+      level_rows = 2 * (row_count / 3) + row_count % 3;
     end
   endfunction
 
   function integer tree_levels;
-    input integer rows;
+    input integer row_count;
     integer left;
     begin
       tree_levels = 0;
-      left = rows;
+      left = row_count;
       while (left > 2) begin
         left = level_rows(left);
         tree_levels = tree_levels + 1;
@@ -31,14 +31,14 @@ module csw_conflict_tree #(
 
   // first row of a level in the flat row store
   function integer level_offset;
-    input integer rows;
-    input integer level;
+    input integer row_count;
+    input integer level_index;
     integer step;
     integer left;
     begin
       level_offset = 0;
-      left = rows;
-      for (step = 0; step < level; step = step + 1) begin
+      left = row_count;
+      for (step = 0; step < level_index; step = step + 1) begin
         level_offset = level_offset + left;
         left = level_rows(left);
       end
@@ -46,12 +46,12 @@ module csw_conflict_tree #(
   endfunction
 
   function integer rows_at;
-    input integer rows;
-    input integer level;
+    input integer row_count;
+    input integer level_index;
     integer step;
     begin
-      rows_at = rows;
-      for (step = 0; step < level; step = step + 1) begin
+      rows_at = row_count;
+      for (step = 0; step < level_index; step = step + 1) begin
         rows_at = level_rows(rows_at);
       end
     end

@@ -4,7 +4,8 @@ csw_conflict
 csw_conflict takes one update beat a cycle from csw_private, merges lanes that
 hit the same bin, and hands the survivors to csw_bins through one queue per
 bank. Underflow and overflow updates leave on the side outputs. The unit is
-``rtl/csw_conflict.v`` with the bank queue in ``rtl/csw_conflict_queue.v``.
+``rtl/csw_conflict.v`` with the bank queue in ``rtl/csw_conflict_queue.v`` and
+the carry-save tree of the merge in ``rtl/csw_conflict_tree.v``.
 
 Ports
 -----
@@ -33,10 +34,13 @@ Stage             Cycle  Work
 ================  =====  ===========================================================
 input skid        0      two-entry skid buffer (``csw_skid``), registered ready
 A to B            1      all-pairs compare, group heads, carry-save sums per lane
-B to C            2      carry-propagate add, zero drop, bank and address split,
-                         same-bank matrix
-C (admission)     3+     rank, admission against queue space, replay of the rest
+B to C            2      carry-propagate add, zero test, side lane select, bank and
+                         address split, same-bank matrix
+C (admission)     3+     rank, rank select per bank, admission against queue space,
+                         replay of the rest
 queue             4+     entry at the bank output one cycle after admission
+side output       4+     side weights selected from stage C, one cycle after the
+                         beat leaves stage C
 ================  =====  ===========================================================
 
 A beat with no conflict reaches a bank output four cycles after it is
@@ -50,10 +54,13 @@ Merge
   lanes on the same bin, or both carry the same side bit (the bin is then
   ignored). There are ``LANES*(LANES-1)/2`` comparators (120 and 6).
 * The head of a group is its lowest lane. Lane i sums itself and every later
-  lane of its group in a chain of 3:2 compressors over ``MERGE_WIDTH`` bits.
-  The chain is one full adder deep per lane (15 in the large build), so the
-  carry-propagate add is left to the next stage and neither stage holds more
-  than one 32-bit add.
+  lane of its group in a tree of 3:2 compressors over ``MERGE_WIDTH`` bits
+  (six full adders deep for 16 operands). The carry-propagate add is left to
+  the next stage, so neither stage holds more than one 32-bit add.
+* Stage B tests a sum for 0 on the carry-save pair itself. The pair adds to 0
+  exactly when every bit of ``sum ^ carry`` equals the OR of ``sum`` and
+  ``carry`` one bit lower (0 at bit 0). The keep bits therefore do not wait for
+  the carry chain.
 * Sums are exact. ``MERGE_WIDTH`` holds ``LANES`` weights of ``UPDATE_WIDTH``
   bits, including every lane at the most negative weight.
 * A merged sum of 0 is dropped, for value and side groups alike. No entry or
@@ -69,24 +76,35 @@ bank has an 8-entry flop queue.
 * The space of a queue is ``8 - count``, plus 1 when the bank pops in the same
   cycle.
 * A lane's rank is the number of still-remaining lanes below it that go to the
-  same bank. A lane is admitted when its rank is below its queue's space. The
-  admitted lanes of one bank therefore have ranks 0, 1, 2 and so on, and rank r
-  is written to slot ``tail + r``. A queue can take up to 8 entries in one cycle.
+  same bank, so the remaining lanes of one bank hold ranks 0, 1, 2 and so on.
+* Each queue has four push ports (``PUSH_PORTS``, four in both builds). Port r
+  selects the lane of rank r of its bank from a one-hot lane mask. Rank r is
+  taken when it is below the space, or equal to it while the bank pops. Taken
+  rank r is written to slot ``tail + r``. Slots s and s + 4 can only hold the
+  same rank, so the rotation to slots is one 4:1 mux per pair of slots.
 * Lanes that are not admitted stay in stage C and try again next cycle. The
-  beat leaves stage C in the cycle its last lane is admitted.
+  beat leaves stage C in the cycle its last lane is admitted. Lanes of rank 4
+  and above always wait at least one cycle.
 * The loop of rank popcount, compare with space and update of the remaining
-  mask closes in stage C within one cycle. The same-bank matrix is registered
-  in stage B, so the loop reads only registers and ``bank_ready``.
+  mask closes in stage C within one cycle. Ranks, lane masks, the space and
+  the payload words come from registers. ``bank_ready`` only gates the rank
+  equal to the space, the slot write enables, the count and pointer update,
+  the marker push and the stage C hold.
 
-Note that ``bank_ready`` reaches the admission logic and the queue write
-enables in the same cycle. csw_bins should drive it from a register.
+Note that ``bank_ready`` still reaches the stage C hold, which fans out to
+the enables of stages B and C. csw_bins drives it from a register.
+
+Four ports instead of eight cut the write crossbar by about half. On random
+bins some bank receives more than four lanes of one beat in about 4% of beats,
+and the measured rate falls from 12.67 to 12.62 updates a cycle.
 
 Side bins and markers
 ---------------------
 
 * A beat's merged underflow and overflow sums are driven on ``side_valid`` and
   ``side_weight`` in the cycle after the beat leaves stage C, with
-  ``side_set``. The marker behind the beat is admitted one cycle later at the
+  ``side_set``. Stage B registers which lane heads each side class (at most
+  one each), and the side output register selects its weight from stage C. The marker behind the beat is admitted one cycle later at the
   earliest, so every side update reaches csw_bins before its marker leaves any
   queue.
 * A marker waits in stage C until every queue has space (counting pops), then
@@ -110,9 +128,11 @@ against a model that groups each beat's lanes by bin and side class. The
 scoreboard checks the sum of every bin of a bank when that bank pops a job's
 marker, the set and read-error bit of every entry and marker, and the side
 updates one by one in order. The bound checker ``csw_conflict_checker``
-asserts the hold of both handshakes, queue occupancy within 8, space for a
-marker in every queue, the set order per bank, nonzero weights and the idle
-outputs after reset.
+asserts the hold of both handshakes, known queue counts and ``bank_ready``,
+queue occupancy within 8, space for a marker in every queue, the set order per
+bank, nonzero weights and the idle outputs after reset. An undriven queue
+input turns the counts unknown right after reset and fails
+``bank_state_known`` in every test.
 
 =========================  =========================================================
 Test                       Content
@@ -128,6 +148,11 @@ Test                       Content
                            of random bins with ``bank_ready`` high
 ``conflict-reset-*``       reset with beats and queue entries in flight, then a
                            beat in the first cycle after reset
+``conflict-stress-*``      queues held full: every lane in bank 0 or in one bank,
+                           most lanes in bank 0, two banks; ``bank_ready``
+                           toggling every cycle or every 2 to 4 cycles per bank
+                           with its own phase, then low 70% and 95%; single
+                           markers and runs of three markers
 =========================  =========================================================
 
 Measured surviving updates per cycle on random bins over all shared bins,
@@ -137,7 +162,7 @@ and 3):
 =====================  ===========  ===========
 Result                 Large build  Small build
 =====================  ===========  ===========
-updates a cycle        12.67        3.99
+updates a cycle        12.62        3.99
 flat beats a cycle     1            1
 =====================  ===========  ===========
 
