@@ -129,8 +129,8 @@ no gaps and no backpressure, and registers at reset values except
 random 12-bit pixels with bus-aligned rows. Throughput is pixels over the
 cycles from the first to the last pixel beat accepted, both included. Latency
 is counted from the last pixel beat accepted to the rise of ``irq``. Each
-figure is printed as ``CSW_MEASURE name value target target``, and the test
-fails when one is missed.
+figure is printed as ``CSW_MEASURE name value target target``, with the build
+as the first word of the name, and the test fails when one is missed.
 
 ==========================  ==============  ==============
 Measurement                 Large target    Small target

@@ -789,6 +789,7 @@ package csw_tb_env_pkg;
       csw_job jobs[$];
       real throughput;
       longint latency;
+      name = {small_build ? "small-" : "large-", name};
       jobs.push_back(job);
       axi.clear_measurement();
       run_jobs(jobs);

@@ -573,7 +573,7 @@ package csw_tb_pkg;
           if (vif.wvalid && w_side_beat == 0 && w_side_bursts + 1 > aw_handshakes + vif.awvalid) begin
             csw_log::error("write data ahead of its burst address");
           end
-          if (irq_now && !irq_last) irq_rise_cycle = cycle + 1;
+          if (irq_now && !irq_last) irq_rise_cycle = cycle;
         end
         irq_last = irq_now;
         was_in_reset = reset_now;

@@ -18,7 +18,10 @@ TESTS += top-$(1)-$(2)
 test-top-$(1)-$(2):
 	@dv/scripts/run_sim.sh top-$(1)-$(2) $$(LOG_DIR) $(3) tb +incdir+rtl/include \
 	  $(call top_define,$(1)) -f rtl/$(1).f $$(TOP_MACROS) $$(TOP_CHECKERS) $$(TOP_TB_FILES) \
-	  +TEST=$(2) +CASES=$$(TOP_CASES)
+	  +TEST=$(2) +CASES=$$(TOP_CASES); \
+	status=$$$$?; \
+	grep -h '^CSW_MEASURE' $$(LOG_DIR)/top-$(1)-$(2).log; \
+	exit $$$$status
 endef
 
 $(foreach build,large small,$(foreach test,$(TOP_TESTS),\
