@@ -1,5 +1,4 @@
 // Unit testbench of csw_private.
-`timescale 1ns / 1ps
 `include "csw_defs.vh"
 
 module tb;
@@ -100,6 +99,7 @@ module tb;
   longint cycle = 0;
   int backpressure_percent = 0;
   int gap_percent = 0;
+  bit stop_traffic = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -143,7 +143,7 @@ module tb;
       upd_weight[lane*WEIGHT_WIDTH+:WEIGHT_WIDTH] <= b.weight[lane][WEIGHT_WIDTH-1:0];
     end
     @(posedge clk);
-    while (!upd_ready) @(posedge clk);
+    while (!upd_ready && !stop_traffic) @(posedge clk);
     upd_valid <= 1'b0;
     upd_marker <= 1'b0;
     upd_read_error <= 1'b0;

@@ -275,6 +275,53 @@ task automatic test_model_next_job_after_flush();
   end
 endtask
 
+// Reset in mid-traffic with hot bins in every lane, then a job on the same
+// bins from the first cycle that init allows.
+task automatic test_reset();
+  job_t job;
+  int index;
+  int init_cycles;
+  job = new_job(1'b1, 9);
+  push_job(job);
+  fork
+    begin
+      for (index = 0; index < 300 && !stop_traffic; index++) begin
+        send(job, random_beat(job, PRIV_BINS, 1'b0, 0));
+      end
+    end
+  join_none
+  idle(150);
+  stop_traffic = 1'b1;
+  rst_n <= 1'b0;
+  idle(3);
+  if (upd_ready || acc_valid) fail("stream active in reset");
+  upd_valid <= 1'b0;
+  job_push <= 1'b0;
+  expected_jobs.delete();
+  seen_bin.delete();
+  seen_side[0] = 0;
+  seen_side[1] = 0;
+  direct_index = 0;
+  idle(2);
+  stop_traffic = 1'b0;
+  rst_n <= 1'b1;
+  init_cycles = 0;
+  @(posedge clk);
+  while (!init_done) begin
+    if (upd_ready) fail("update accepted before init done");
+    init_cycles++;
+    @(posedge clk);
+  end
+  $display("init: %0d cycles after reset", init_cycles);
+  if (init_cycles > WORDS + 1) fail("init took longer than one cycle a word");
+  job = new_job(1'b1, 0);
+  push_job(job);
+  for (index = 0; index < PRIV_BINS; index++) begin
+    send(job, hot_beat(index, 1));
+  end
+  send_marker(job);
+endtask
+
 task automatic run_test(input string name);
   $display("test %s, %0d lanes, %0d private bins", name, LANES, PRIV_BINS);
   case (name)
@@ -288,6 +335,7 @@ task automatic run_test(input string name);
     "completion": test_completion();
     "model-flush-then-sibling": test_model_flush_then_sibling();
     "model-next-job-after-flush": test_model_next_job_after_flush();
+    "reset": test_reset();
     default: fail({"unknown test ", name});
   endcase
 endtask
