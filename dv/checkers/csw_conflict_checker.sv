@@ -46,6 +46,8 @@ module csw_conflict_checker #(
     input wire                        set_reg
 );
 
+  localparam PUSH_PORTS = (LANES < 4) ? LANES : 4;
+
   // INPUT HANDSHAKE
   // Hold checks compare with a registered copy of the payload rather than $stable.
   localparam INPUT_WIDTH = 2 + 3 * LANES + LANES * BIN_INDEX_WIDTH + LANES * UPDATE_WIDTH;
@@ -144,6 +146,20 @@ module csw_conflict_checker #(
       assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
           {count, free, bank_valid[bank], bank_ready[bank]}
       ));
+
+      // A queue takes at most PUSH_PORTS lane entries or one marker a cycle.
+      reg [FREE_WIDTH:0] count_reg;
+      reg                pop_reg;
+
+      always @(posedge clk) begin
+        count_reg <= {1'b0, count};
+        pop_reg   <= bank_valid[bank] && bank_ready[bank];
+      end
+
+      bank_push_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) $past(
+          rst_n
+      ) |-> {1'b0, count} + pop_reg <= count_reg + PUSH_PORTS);
 
       bank_no_overflow :
       assert property (@(posedge clk) disable iff (!rst_n) count <= QUEUE_DEPTH);
