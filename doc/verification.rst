@@ -163,3 +163,12 @@ be observed at the ports. The flat frame and the one-bin private job force
 merges and a single hot bin, but their occurrence is not counted here. The
 simulator's coverage report is the record; the testbench does not read its
 own coverage.
+
+Running
+-------
+
+``make test`` runs every test above on both builds with seed 1 (large) and 2
+(small). The testbench also builds in Verilator 5.052 with ``--timing``,
+``--assert`` and ``--coverage-user`` for the coverage target, and we have run
+a subset of the tests there. Further seeds can be tried by calling
+``dv/scripts/run_sim.sh`` with the same arguments and another seed.

@@ -224,10 +224,10 @@ module tb;
              csw_log::errors);
     if (csw_log::errors == 0) begin
       $display("CSW_TEST_RESULT PASS");
-      $finish;
+    end else begin
+      $display("CSW_TEST_RESULT FAIL");
+      $error("%0d errors", csw_log::errors);
     end
-    $display("CSW_TEST_RESULT FAIL");
-    $error("%0d errors", csw_log::errors);
     $finish;
   end
 

@@ -10,7 +10,7 @@ TOP_TESTS := registers hist-random hist-offsets hist-tiles hist-full-bins hist-f
   hist-private hist-wrap descriptor-reuse hist-sweep hist-hazard hot-bin write-stall spectral-random spectral-maximum mixed bad-descriptors read-error \
   write-error queue-overflow reset measure model-spectral
 
-top_seed = $(if $(filter small,$(1)),$(words x $(2) $(TOP_TESTS)),$(words $(2) $(TOP_TESTS)))
+top_seed = $(if $(filter small,$(1)),2,1)
 top_define = $(if $(filter small,$(1)),+define+CSW_SMALL)
 
 define top_test_rule
