@@ -83,16 +83,16 @@ package csw_model_pkg;
 
     constraint histogram_shape_c {
       mode == 0;
-      width inside {[1 : 96]};
+      width dist {[1 : 96] := 6, [97 : 400] := 1};
       height inside {[1 : 12]};
       stride_pad inside {[0 : 40]};
       tiles_x inside {[1 : 4]};
       tiles_y inside {[1 : 4]};
       tile_width inside {[1 : 40]};
       tile_height inside {[1 : 6]};
-      value_bins inside {[1 : 300]};
-      shift inside {[0 : 8]};
-      offset dist {0 := 2, [1 : 300] := 1};
+      value_bins dist {[1 : 300] := 6, [301 : 4096] := 1};
+      shift dist {[0 : 8] := 8, [9 : 15] := 1};
+      offset dist {0 := 4, [1 : 300] := 2, [301 : 65535] := 1};
     }
 
     function void limit_bins(int shared_bins);

@@ -120,7 +120,7 @@ package csw_tb_env_pkg;
                            'h128};
       foreach (addresses[i]) registers.write_okay(addresses[i], job.register_value(addresses[i]));
       if (job.mode == 1) begin
-        for (int pair = 0; pair <= job.pairs_m1; pair++) begin
+        for (int pair = 0; pair < MAX_PAIRS; pair++) begin
           registers.write_okay('h140 + 4 * pair, job.register_value('h140 + 4 * pair));
         end
       end
@@ -630,9 +630,10 @@ package csw_tb_env_pkg;
       job.width = n;
       job.height = n;
       job.pairs_m1 = $urandom_range(0, 7);
-      for (int j = 0; j <= job.pairs_m1; j++) begin
-        job.k1[j] = $urandom_range(0, n - 1);
-        job.k2[j] = $urandom_range(0, n - 1);
+      // Unused pairs hold values a used pair could not
+      for (int j = 0; j < MAX_PAIRS; j++) begin
+        job.k1[j] = (j <= job.pairs_m1) ? $urandom_range(0, n - 1) : $urandom_range(n, 63);
+        job.k2[j] = (j <= job.pairs_m1) ? $urandom_range(0, n - 1) : $urandom_range(0, 63);
       end
       job.stride = n * job.pixel_bytes();
       place(job, $urandom_range(0, 7) * job.pixel_bytes());
