@@ -103,6 +103,19 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // ACCEPTED UPDATE BEATS
+  longint accepted = 0;
+  longint first_accept_cycle = 0;
+  longint last_accept_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && upd_valid && upd_ready) begin
+      if (accepted == 0) first_accept_cycle <= cycle;
+      last_accept_cycle <= cycle;
+      accepted <= accepted + 1;
+    end
+  end
+
   task automatic fail(input string message);
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, message);
@@ -118,39 +131,54 @@ module tb;
   end
 
   // JOB PUSH
+  // Stimulus changes at the falling edge and handshakes are judged just after
+  // it, so the result does not depend on how a simulator orders the rising
+  // edge against the testbench's own waits.
+  localparam real SETTLE = 0.1;
+
   task automatic push_job(input job_t job);
-    @(posedge clk);
-    while (!job_ready) @(posedge clk);
-    job_push <= 1'b1;
-    job_private <= job.private_path;
-    job_sweep_period <= job.sweep_period;
-    @(posedge clk);
-    job_push <= 1'b0;
+    job_push = 1'b1;
+    job_private = job.private_path;
+    job_sweep_period = job.sweep_period;
+    #(SETTLE);
+    while (!job_ready) begin
+      @(negedge clk);
+      #(SETTLE);
+    end
+    @(negedge clk);
+    job_push = 1'b0;
     expected_jobs.push_back(job);
   endtask
 
   // UPDATE DRIVER: valid held with stable payload until ready
   task automatic drive_beat(input beat_t b);
     int lane;
-    while (gap_percent != 0 && $urandom_range(99) < gap_percent) @(posedge clk);
-    upd_valid <= 1'b1;
-    upd_marker <= b.marker;
-    upd_read_error <= b.read_error;
-    upd_lane_valid <= b.lane_valid;
-    for (lane = 0; lane < LANES; lane++) begin
-      upd_side[2*lane+:2] <= b.side[lane];
-      upd_bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] <= b.bin[lane][BIN_INDEX_WIDTH-1:0];
-      upd_weight[lane*WEIGHT_WIDTH+:WEIGHT_WIDTH] <= b.weight[lane][WEIGHT_WIDTH-1:0];
+    while (gap_percent != 0 && $urandom_range(99) < gap_percent) begin
+      upd_valid = 1'b0;
+      @(negedge clk);
     end
-    @(posedge clk);
-    while (!upd_ready && !stop_traffic) @(posedge clk);
-    upd_valid <= 1'b0;
-    upd_marker <= 1'b0;
-    upd_read_error <= 1'b0;
+    upd_valid = 1'b1;
+    upd_marker = b.marker;
+    upd_read_error = b.read_error;
+    upd_lane_valid = b.lane_valid;
+    for (lane = 0; lane < LANES; lane++) begin
+      upd_side[2*lane+:2] = b.side[lane];
+      upd_bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] = b.bin[lane][BIN_INDEX_WIDTH-1:0];
+      upd_weight[lane*WEIGHT_WIDTH+:WEIGHT_WIDTH] = b.weight[lane][WEIGHT_WIDTH-1:0];
+    end
+    #(SETTLE);
+    while (!upd_ready && !stop_traffic) begin
+      @(negedge clk);
+      #(SETTLE);
+    end
+    @(negedge clk);
+    upd_valid = 1'b0;
+    upd_marker = 1'b0;
+    upd_read_error = 1'b0;
   endtask
 
   task automatic idle(input int cycles);
-    repeat (cycles) @(posedge clk);
+    repeat (cycles) @(negedge clk);
   endtask
 
   // Account a beat into the job's expected sums, then drive it.
@@ -327,7 +355,7 @@ module tb;
   task automatic wait_drained();
     int guard = 0;
     while (expected_jobs.size() != 0 && guard < 100000) begin
-      @(posedge clk);
+      @(negedge clk);
       guard++;
     end
     if (expected_jobs.size() != 0) fail("jobs did not drain");
@@ -342,9 +370,9 @@ module tb;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     seen_side[0] = 0;
     seen_side[1] = 0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    while (!init_done) @(posedge clk);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(negedge clk);
     run_test(test_name);
     wait_drained();
     idle(20);

@@ -154,33 +154,22 @@ endtask
 task automatic test_throughput();
   job_t job;
   int index;
-  longint accepted = 0;
-  longint first_cycle = 0;
-  longint last_cycle = 0;
+  longint start_count;
+  longint span;
   localparam int BEATS = 4096;
   job = new_job(1'b1, 0);
   push_job(job);
-  fork
-    begin
-      for (index = 0; index < BEATS; index++) begin
-        send(job, random_beat(job, PRIV_BINS, 1'b1, 0));
-      end
-    end
-    begin
-      while (accepted < BEATS) begin
-        @(posedge clk);
-        if (upd_valid && upd_ready) begin
-          if (accepted == 0) first_cycle = cycle;
-          last_cycle = cycle;
-          accepted++;
-        end
-      end
-    end
-  join
+  start_count = accepted;
+  for (index = 0; index < BEATS; index++) begin
+    send(job, random_beat(job, PRIV_BINS, 1'b1, 0));
+  end
+  idle(2);
+  if (accepted - start_count != BEATS) fail("beat count mismatch");
+  span = last_accept_cycle - first_accept_cycle + 1;
   send_marker(job);
-  $display("throughput: %0d beats in %0d cycles, %0.3f beats per cycle", BEATS,
-           last_cycle - first_cycle + 1, real'(BEATS) / real'(last_cycle - first_cycle + 1));
-  if (last_cycle - first_cycle + 1 != BEATS) fail("private job did not take one beat a cycle");
+  $display("throughput: %0d beats in %0d cycles, %0.3f beats per cycle", BEATS, span,
+           real'(BEATS) / real'(span));
+  if (span != BEATS) fail("private job did not take one beat a cycle");
 endtask
 
 // Marker latency with every word dirty in every lane.
@@ -292,11 +281,11 @@ task automatic test_reset();
   join_none
   idle(150);
   stop_traffic = 1'b1;
-  rst_n <= 1'b0;
+  rst_n = 1'b0;
   idle(3);
   if (upd_ready || acc_valid) fail("stream active in reset");
-  upd_valid <= 1'b0;
-  job_push <= 1'b0;
+  upd_valid = 1'b0;
+  job_push = 1'b0;
   expected_jobs.delete();
   seen_bin.delete();
   seen_side[0] = 0;
@@ -304,13 +293,13 @@ task automatic test_reset();
   direct_index = 0;
   idle(2);
   stop_traffic = 1'b0;
-  rst_n <= 1'b1;
+  rst_n = 1'b1;
   init_cycles = 0;
-  @(posedge clk);
+  @(negedge clk);
   while (!init_done) begin
     if (upd_ready) fail("update accepted before init done");
     init_cycles++;
-    @(posedge clk);
+    @(negedge clk);
   end
   $display("init: %0d cycles after reset", init_cycles);
   if (init_cycles > WORDS + 1) fail("init took longer than one cycle a word");
