@@ -12,20 +12,20 @@ module csw_private #(
     input wire rst_n,
 
     // JOB CONTEXT
-    input  wire                         job_push,
-    input  wire                         job_private,
+    input  wire                        job_push,
+    input  wire                        job_private,
     input  wire [`CSW_SWEEP_WIDTH-1:0] job_sweep_period,
-    output wire                         job_ready,
-    output wire                         init_done,
+    output wire                        job_ready,
+    output wire                        init_done,
 
     // LANE UPDATES IN
-    input  wire                                 upd_valid,
-    output wire                                 upd_ready,
-    input  wire                                 upd_marker,
-    input  wire                                 upd_read_error,
-    input  wire [                    LANES-1:0] upd_lane_valid,
-    input  wire [                  2*LANES-1:0] upd_side,
-    input  wire [    LANES*BIN_INDEX_WIDTH-1:0] upd_bin,
+    input  wire                               upd_valid,
+    output wire                               upd_ready,
+    input  wire                               upd_marker,
+    input  wire                               upd_read_error,
+    input  wire [                  LANES-1:0] upd_lane_valid,
+    input  wire [                2*LANES-1:0] upd_side,
+    input  wire [  LANES*BIN_INDEX_WIDTH-1:0] upd_bin,
     input  wire [LANES*`CSW_WEIGHT_WIDTH-1:0] upd_weight,
 
     // ACCUMULATE UPDATES OUT
@@ -63,13 +63,13 @@ module csw_private #(
   // checker, the credits keep the output FIFO from overflowing.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(CONTEXT_DEPTH+1)-1:0] context_count;
-  wire                   out_push_ready;
+  wire                               out_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                   context_valid;
-  wire                   context_pop;
-  wire [CONTEXT_WIDTH-1:0] context_data;
-  wire                   context_private = context_data[SWEEP_WIDTH];
-  wire [  SWEEP_WIDTH-1:0] context_period = context_data[SWEEP_WIDTH-1:0];
+  wire                               context_valid;
+  wire                               context_pop;
+  wire [          CONTEXT_WIDTH-1:0] context_data;
+  wire                               context_private = context_data[SWEEP_WIDTH];
+  wire [            SWEEP_WIDTH-1:0] context_period = context_data[SWEEP_WIDTH-1:0];
 
   csw_fifo #(
       .WIDTH(CONTEXT_WIDTH),
@@ -105,18 +105,18 @@ module csw_private #(
   assign init_done = !init_busy_reg;
 
   // FLUSH STATE
-  reg  [           WORDS-1:0] dirty_reg;
-  reg  [           WORDS-1:0] end_remaining_reg;
-  reg                         end_active_reg;
-  reg  [           WORDS-1:0] sweep_remaining_reg;
-  reg  [     SWEEP_WIDTH-1:0] sweep_count_reg;
+  reg [WORDS-1:0] dirty_reg;
+  reg [WORDS-1:0] end_remaining_reg;
+  reg end_active_reg;
+  reg [WORDS-1:0] sweep_remaining_reg;
+  reg [SWEEP_WIDTH-1:0] sweep_count_reg;
 
-  wire [           WORDS-1:0] flush_vector = end_active_reg ? end_remaining_reg : sweep_remaining_reg;
-  wire                        flush_any = |flush_vector;
-  wire                        sweep_any = |sweep_remaining_reg;
+  wire [WORDS-1:0] flush_vector = end_active_reg ? end_remaining_reg : sweep_remaining_reg;
+  wire flush_any = |flush_vector;
+  wire sweep_any = |sweep_remaining_reg;
 
   // lowest pending word
-  reg  [WORD_INDEX_WIDTH-1:0] flush_word;
+  reg [WORD_INDEX_WIDTH-1:0] flush_word;
   integer word_index;
 
   always @(*) begin
@@ -128,15 +128,15 @@ module csw_private #(
     end
   end
 
-  wire [WORDS-1:0] flush_onehot = {{(WORDS - 1) {1'b0}}, 1'b1} << flush_word;
+  wire    [          WORDS-1:0] flush_onehot = {{(WORDS - 1) {1'b0}}, 1'b1} << flush_word;
 
   // OUTPUT CREDITS
   // Every op in flight holds one entry of the output FIFO, so the pipeline
   // never has to stall after issue.
-  reg  [       STAGES-1:0] stage_valid_reg;
-  wire [OUT_COUNT_WIDTH-1:0] out_count;
-  reg  [OUT_COUNT_WIDTH-1:0] in_flight;
-  integer stage_index;
+  reg     [         STAGES-1:0] stage_valid_reg;
+  wire    [OUT_COUNT_WIDTH-1:0] out_count;
+  reg     [OUT_COUNT_WIDTH-1:0] in_flight;
+  integer                       stage_index;
 
   always @(*) begin
     in_flight = {OUT_COUNT_WIDTH{1'b0}};
@@ -156,8 +156,7 @@ module csw_private #(
   wire sweep_slot = !end_active_reg && !private_marker && sweep_any && context_valid &&
       context_private && init_done;
   wire issue_sweep_flush = sweep_slot && credit_ok;
-  wire issue_beat = !end_active_reg && !private_marker && !sweep_slot && beat_present &&
-      credit_ok;
+  wire issue_beat = !end_active_reg && !private_marker && !sweep_slot && beat_present && credit_ok;
 
   wire issue_valid = issue_end_flush || issue_end_marker || issue_sweep_flush || issue_beat;
   wire issue_flush = issue_end_flush || issue_sweep_flush;
@@ -177,7 +176,7 @@ module csw_private #(
 
   wire issue_pixel = issue_beat && !upd_marker && context_private;
 
-  assign upd_ready = issue_beat || issue_end_marker;
+  assign upd_ready   = issue_beat || issue_end_marker;
   assign context_pop = upd_ready && upd_marker;
 
   // PRIVATE LANES OF THE BEAT
@@ -270,8 +269,7 @@ module csw_private #(
           .init_word(init_word_reg),
           .issue_pixel(lane_private[lane]),
           .issue_flush(issue_flush),
-          .issue_word(issue_flush ? flush_word :
-                      upd_bin[lane*BIN_INDEX_WIDTH+1+:WORD_INDEX_WIDTH]),
+          .issue_word(issue_flush ? flush_word : upd_bin[lane*BIN_INDEX_WIDTH+1+:WORD_INDEX_WIDTH]),
           .issue_half(upd_bin[lane*BIN_INDEX_WIDTH]),
           .issue_weight(upd_weight[lane*WEIGHT_WIDTH+:WEIGHT_WIDTH]),
           .flush_low(flush_low[lane*VALUE_WIDTH+:VALUE_WIDTH]),
@@ -307,13 +305,13 @@ module csw_private #(
   );
 
   // OP PIPELINE
-  reg [                          1:0] kind_reg          [0:STAGES-1];
-  reg                                 read_error_reg    [0:STAGES-1];
-  reg [         WORD_INDEX_WIDTH-1:0] word_reg          [0:STAGES-1];
-  reg [                    LANES-1:0] lane_valid_reg    [0:STAGES-1];
-  reg [                  2*LANES-1:0] side_reg          [0:STAGES-1];
-  reg [    LANES*BIN_INDEX_WIDTH-1:0] bin_reg           [0:STAGES-1];
-  reg [       LANES*WEIGHT_WIDTH-1:0] weight_reg        [0:STAGES-1];
+  reg [                      1:0] kind_reg      [0:STAGES-1];
+  reg                             read_error_reg[0:STAGES-1];
+  reg [     WORD_INDEX_WIDTH-1:0] word_reg      [0:STAGES-1];
+  reg [                LANES-1:0] lane_valid_reg[0:STAGES-1];
+  reg [              2*LANES-1:0] side_reg      [0:STAGES-1];
+  reg [LANES*BIN_INDEX_WIDTH-1:0] bin_reg       [0:STAGES-1];
+  reg [   LANES*WEIGHT_WIDTH-1:0] weight_reg    [0:STAGES-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -372,7 +370,7 @@ module csw_private #(
         for (out_lane = 0; out_lane < LANES; out_lane = out_lane + 1) begin
           if (lane_valid_reg[LAST][out_lane] && side_reg[LAST][2*out_lane+:2] != 2'b00) begin
             beat_lane_valid[out_lane] = 1'b1;
-            beat_side[2*out_lane+:2] = side_reg[LAST][2*out_lane+:2];
+            beat_side[2*out_lane+:2]  = side_reg[LAST][2*out_lane+:2];
           end else if (lane_crossed[out_lane]) begin
             beat_lane_valid[out_lane] = 1'b1;
             beat_weight[out_lane*UPDATE_WIDTH+:UPDATE_WIDTH] = {
@@ -413,8 +411,14 @@ module csw_private #(
       .rst_n(rst_n),
       .push_valid(out_push),
       .push_ready(out_push_ready),
-      .push_data({out_marker, out_marker && read_error_reg[LAST], beat_lane_valid, beat_side,
-                  beat_bin, beat_weight}),
+      .push_data({
+        out_marker,
+        out_marker && read_error_reg[LAST],
+        beat_lane_valid,
+        beat_side,
+        beat_bin,
+        beat_weight
+      }),
       .pop_valid(acc_valid),
       .pop_ready(acc_ready),
       .pop_data(out_data),

@@ -35,43 +35,43 @@ module csw_private_lane #(
   localparam THRESHOLD_BIT = `CSW_PRIV_THRESHOLD_LOG2;
 
   // STAGE REGISTERS
-  reg                        pixel1_reg;
-  reg                        flush1_reg;
-  reg [WORD_INDEX_WIDTH-1:0] word1_reg;
-  reg                        half1_reg;
-  reg [    WEIGHT_WIDTH-1:0] weight1_reg;
+  reg                         pixel1_reg;
+  reg                         flush1_reg;
+  reg  [WORD_INDEX_WIDTH-1:0] word1_reg;
+  reg                         half1_reg;
+  reg  [    WEIGHT_WIDTH-1:0] weight1_reg;
 
-  reg                        pixel2_reg;
-  reg                        flush2_reg;
-  reg [WORD_INDEX_WIDTH-1:0] word2_reg;
-  reg                        half2_reg;
-  reg [    WEIGHT_WIDTH-1:0] weight2_reg;
+  reg                         pixel2_reg;
+  reg                         flush2_reg;
+  reg  [WORD_INDEX_WIDTH-1:0] word2_reg;
+  reg                         half2_reg;
+  reg  [    WEIGHT_WIDTH-1:0] weight2_reg;
 
-  reg                        pixel3_reg;
-  reg                        flush3_reg;
-  reg [WORD_INDEX_WIDTH-1:0] word3_reg;
-  reg                        half3_reg;
-  reg [     VALUE_WIDTH-1:0] value3_reg;  // value written
-  reg                        crossed3_reg;
-  reg [     VALUE_WIDTH-1:0] crossed_value3_reg;
-  reg [     VALUE_WIDTH-1:0] flush_low3_reg;
-  reg [     VALUE_WIDTH-1:0] flush_high3_reg;
+  reg                         pixel3_reg;
+  reg                         flush3_reg;
+  reg  [WORD_INDEX_WIDTH-1:0] word3_reg;
+  reg                         half3_reg;
+  reg  [     VALUE_WIDTH-1:0] value3_reg;  // value written
+  reg                         crossed3_reg;
+  reg  [     VALUE_WIDTH-1:0] crossed_value3_reg;
+  reg  [     VALUE_WIDTH-1:0] flush_low3_reg;
+  reg  [     VALUE_WIDTH-1:0] flush_high3_reg;
 
-  reg                        pixel4_reg;
-  reg                        flush4_reg;
-  reg [WORD_INDEX_WIDTH-1:0] word4_reg;
-  reg                        half4_reg;
-  reg [     VALUE_WIDTH-1:0] value4_reg;
-  reg                        crossed4_reg;
-  reg [     VALUE_WIDTH-1:0] crossed_value4_reg;
+  reg                         pixel4_reg;
+  reg                         flush4_reg;
+  reg  [WORD_INDEX_WIDTH-1:0] word4_reg;
+  reg                         half4_reg;
+  reg  [     VALUE_WIDTH-1:0] value4_reg;
+  reg                         crossed4_reg;
+  reg  [     VALUE_WIDTH-1:0] crossed_value4_reg;
 
-  reg                        pixel5_reg;
-  reg                        flush5_reg;
-  reg [WORD_INDEX_WIDTH-1:0] word5_reg;
-  reg                        half5_reg;
-  reg [     VALUE_WIDTH-1:0] value5_reg;
-  reg                        crossed5_reg;
-  reg [     VALUE_WIDTH-1:0] crossed_value5_reg;
+  reg                         pixel5_reg;
+  reg                         flush5_reg;
+  reg  [WORD_INDEX_WIDTH-1:0] word5_reg;
+  reg                         half5_reg;
+  reg  [     VALUE_WIDTH-1:0] value5_reg;
+  reg                         crossed5_reg;
+  reg  [     VALUE_WIDTH-1:0] crossed_value5_reg;
 
   // RAM
   wire [       RAM_WIDTH-1:0] read_data;
@@ -143,32 +143,32 @@ module csw_private_lane #(
   // CONTROL
   always @(posedge clk) begin
     if (!rst_n) begin
-      pixel1_reg <= 1'b0;
-      flush1_reg <= 1'b0;
-      pixel2_reg <= 1'b0;
-      flush2_reg <= 1'b0;
-      pixel3_reg <= 1'b0;
-      flush3_reg <= 1'b0;
+      pixel1_reg   <= 1'b0;
+      flush1_reg   <= 1'b0;
+      pixel2_reg   <= 1'b0;
+      flush2_reg   <= 1'b0;
+      pixel3_reg   <= 1'b0;
+      flush3_reg   <= 1'b0;
       crossed3_reg <= 1'b0;
-      pixel4_reg <= 1'b0;
-      flush4_reg <= 1'b0;
+      pixel4_reg   <= 1'b0;
+      flush4_reg   <= 1'b0;
       crossed4_reg <= 1'b0;
-      pixel5_reg <= 1'b0;
-      flush5_reg <= 1'b0;
+      pixel5_reg   <= 1'b0;
+      flush5_reg   <= 1'b0;
       crossed5_reg <= 1'b0;
     end else begin
-      pixel1_reg <= issue_pixel;
-      flush1_reg <= issue_flush;
-      pixel2_reg <= pixel1_reg;
-      flush2_reg <= flush1_reg;
-      pixel3_reg <= pixel2_reg;
-      flush3_reg <= flush2_reg;
+      pixel1_reg   <= issue_pixel;
+      flush1_reg   <= issue_flush;
+      pixel2_reg   <= pixel1_reg;
+      flush2_reg   <= flush1_reg;
+      pixel3_reg   <= pixel2_reg;
+      flush3_reg   <= flush2_reg;
       crossed3_reg <= pixel2_reg && crossed;
-      pixel4_reg <= pixel3_reg;
-      flush4_reg <= flush3_reg;
+      pixel4_reg   <= pixel3_reg;
+      flush4_reg   <= flush3_reg;
       crossed4_reg <= crossed3_reg;
-      pixel5_reg <= pixel4_reg;
-      flush5_reg <= flush4_reg;
+      pixel5_reg   <= pixel4_reg;
+      flush5_reg   <= flush4_reg;
       crossed5_reg <= crossed4_reg;
     end
   end
@@ -197,9 +197,9 @@ module csw_private_lane #(
     crossed_value5_reg <= crossed_value4_reg;
   end
 
-  assign flush_low = flush_low3_reg;
-  assign flush_high = flush_high3_reg;
+  assign flush_low   = flush_low3_reg;
+  assign flush_high  = flush_high3_reg;
   assign out_crossed = crossed5_reg;
-  assign out_value = crossed_value5_reg;
+  assign out_value   = crossed_value5_reg;
 
 endmodule

@@ -50,8 +50,7 @@ module csw_private_tree #(
     for (extend = 0; extend < GROUPS; extend = extend + 1) begin : g_extend
       if (OUT_WIDTH > PARTIAL_WIDTH) begin : g_wide
         assign partial_wide[extend] = {
-          {(OUT_WIDTH - PARTIAL_WIDTH) {partial_reg[extend][PARTIAL_WIDTH-1]}},
-          partial_reg[extend]
+          {(OUT_WIDTH - PARTIAL_WIDTH) {partial_reg[extend][PARTIAL_WIDTH-1]}}, partial_reg[extend]
         };
       end else begin : g_same
         assign partial_wide[extend] = partial_reg[extend][OUT_WIDTH-1:0];

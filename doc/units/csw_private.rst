@@ -109,7 +109,7 @@ Sweep and end flush
   not wait for the job's ops to leave the pipeline. Forwarding gives each
   flush the values of the ops ahead of it.
 * Measured in the unit testbench with every word dirty in every lane, the
-  marker leaves 136 cycles after it arrives in the large build and 40 in the
+  marker leaves 135 cycles after it arrives in the large build and 39 in the
   small build.
 
 What the models found
@@ -143,6 +143,8 @@ Tests
 -----
 
 The unit testbench (``dv/units/private``) runs every case in both builds.
+Stimulus changes at the falling clock edge, so the testbench gives the same
+result in the event-driven simulator and in Verilator.
 Its scoreboard sums everything that leaves on ``acc_*`` per bin and per side
 bin, and compares it with the sum of everything sent in when the job's marker
 leaves. Direct jobs are also compared beat for beat.
@@ -155,8 +157,8 @@ Test                            Case
                                 across the threshold
 ``flush-race``                  a threshold crossing at every offset from a
                                 sweep read or the end flush
-``hot-sweep``                   a hot bin crossing its threshold during short
-                                sweep periods
+``hot-sweep``                   a hot bin crossing its threshold with the sweep
+                                off and during short sweep periods
 ``pipeline-full``               sweep and end flush with the output stalled
                                 70% of cycles
 ``back-to-back``                private and direct jobs in both orders, read
@@ -167,6 +169,9 @@ Test                            Case
                                 sweep off, must take one beat a cycle
 ``completion``                  every word dirty, marker latency at most
                                 ``PRIV_BINS/2 + 12`` cycles
+``reset``                       reset in mid-traffic, no transfer in reset or
+                                before ``init_done``, then exact sums on the
+                                bins that were hot
 ``model-*``                     the model counterexamples above
 ==============================  ===============================================
 

@@ -20,27 +20,27 @@ module tb;
   always #1.302 clk = !clk;
 
   // DUT
-  reg                                 job_push = 1'b0;
-  reg                                 job_private = 1'b0;
-  reg  [        `CSW_SWEEP_WIDTH-1:0] job_sweep_period = '0;
-  wire                                job_ready;
-  wire                                init_done;
-  reg                                 upd_valid = 1'b0;
-  wire                                upd_ready;
-  reg                                 upd_marker = 1'b0;
-  reg                                 upd_read_error = 1'b0;
-  reg  [                   LANES-1:0] upd_lane_valid = '0;
-  reg  [                 2*LANES-1:0] upd_side = '0;
-  reg  [   LANES*BIN_INDEX_WIDTH-1:0] upd_bin = '0;
-  reg  [      LANES*WEIGHT_WIDTH-1:0] upd_weight = '0;
-  wire                                acc_valid;
-  reg                                 acc_ready = 1'b1;
-  wire                                acc_marker;
-  wire                                acc_read_error;
-  wire [                   LANES-1:0] acc_lane_valid;
-  wire [                 2*LANES-1:0] acc_side;
-  wire [   LANES*BIN_INDEX_WIDTH-1:0] acc_bin;
-  wire [      LANES*UPDATE_WIDTH-1:0] acc_weight;
+  reg                              job_push = 1'b0;
+  reg                              job_private = 1'b0;
+  reg  [     `CSW_SWEEP_WIDTH-1:0] job_sweep_period = '0;
+  wire                             job_ready;
+  wire                             init_done;
+  reg                              upd_valid = 1'b0;
+  wire                             upd_ready;
+  reg                              upd_marker = 1'b0;
+  reg                              upd_read_error = 1'b0;
+  reg  [                LANES-1:0] upd_lane_valid = '0;
+  reg  [              2*LANES-1:0] upd_side = '0;
+  reg  [LANES*BIN_INDEX_WIDTH-1:0] upd_bin = '0;
+  reg  [   LANES*WEIGHT_WIDTH-1:0] upd_weight = '0;
+  wire                             acc_valid;
+  reg                              acc_ready = 1'b1;
+  wire                             acc_marker;
+  wire                             acc_read_error;
+  wire [                LANES-1:0] acc_lane_valid;
+  wire [              2*LANES-1:0] acc_side;
+  wire [LANES*BIN_INDEX_WIDTH-1:0] acc_bin;
+  wire [   LANES*UPDATE_WIDTH-1:0] acc_weight;
 
   csw_private #(
       .LANES(LANES),
@@ -153,7 +153,9 @@ module tb;
   // UPDATE DRIVER: valid held with stable payload until ready
   task automatic drive_beat(input beat_t b);
     int lane;
-    while (gap_percent != 0 && $urandom_range(99) < gap_percent) begin
+    while (gap_percent != 0 && $urandom_range(
+        99
+    ) < gap_percent) begin
       upd_valid = 1'b0;
       @(negedge clk);
     end
@@ -250,9 +252,9 @@ module tb;
     job_t job = new();
     job.private_path = private_path;
     job.sweep_period = sweep_period;
-    job.read_error = 1'b0;
-    job.side_sum[0] = 0;
-    job.side_sum[1] = 0;
+    job.read_error   = 1'b0;
+    job.side_sum[0]  = 0;
+    job.side_sum[1]  = 0;
     return job;
   endfunction
 
@@ -276,8 +278,8 @@ module tb;
     foreach (seen_bin[bin]) begin
       longint expected = job.bin_sum.exists(bin) ? job.bin_sum[bin] : 0;
       if (seen_bin[bin] != expected) begin
-        fail($sformatf("job %0d bin %0d: sum %0d, expected %0d", jobs_checked, bin,
-                       seen_bin[bin], expected));
+        fail($sformatf(
+             "job %0d bin %0d: sum %0d, expected %0d", jobs_checked, bin, seen_bin[bin], expected));
       end
     end
     if (seen_side[0] != job.side_sum[0]) fail("underflow sum mismatch");
@@ -293,8 +295,8 @@ module tb;
   endtask
 
   always @(posedge clk) begin
-    int lane;
-    int bin;
+    int   lane;
+    int   bin;
     job_t job;
     if (rst_n && acc_valid && acc_ready) begin
       beats_out++;
@@ -319,7 +321,9 @@ module tb;
               for (lane = 0; lane < LANES; lane++) begin
                 if (b.lane_valid[lane] && (acc_side[2*lane+:2] != b.side[lane] ||
                     (b.side[lane] == 0 && acc_bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] != b.bin[lane]) ||
-                    lane_weight(lane) != b.weight[lane])) begin
+                    lane_weight(
+                        lane
+                    ) != b.weight[lane])) begin
                   fail($sformatf("direct beat lane %0d differs", lane));
                 end
               end
@@ -332,7 +336,8 @@ module tb;
               else if (acc_side[2*lane+:2] == 2'b10) seen_side[1] += lane_weight(lane);
               else if (acc_side[2*lane+:2] != 2'b00) fail("both side bits set");
               else begin
-                if (job.private_path && bin >= PRIV_BINS) fail("private flush outside the private bins");
+                if (job.private_path && bin >= PRIV_BINS)
+                  fail("private flush outside the private bins");
                 if (seen_bin.exists(bin)) seen_bin[bin] += lane_weight(lane);
                 else seen_bin[bin] = lane_weight(lane);
               end

@@ -68,14 +68,16 @@ task automatic test_flush_race();
   end
 endtask
 
-// A hot bin that keeps crossing its threshold while short sweeps run over
-// many dirty words.
+// A hot bin that keeps crossing its threshold, with the sweep off and while
+// short sweeps run over many dirty words.
 task automatic test_hot_sweep();
   job_t job;
   int period;
   int index;
-  for (period = 2; period <= 32; period = period * 2 + 1) begin
-    job = new_job(1'b1, period);
+  for (period = 1; period <= 32; period = period * 2 + 1) begin
+    // the first pass runs with the sweep off, so only threshold flushes
+    // keep the hot bin inside 24 bits
+    job = new_job(1'b1, (period == 1) ? 0 : period);
     push_job(job);
     for (index = 0; index < 600; index++) begin
       if (index % 3 == 2) send(job, random_beat(job, PRIV_BINS, 1'b0, 0));
