@@ -94,9 +94,11 @@ bank has an 8-entry flop queue.
 Note that ``bank_ready`` still reaches the stage C hold, which fans out to
 the enables of stages B and C. csw_bins drives it from a register.
 
-Four ports instead of eight cut the write crossbar by about half. On random
-bins some bank receives more than four lanes of one beat in about 4% of beats,
-and the measured rate falls from 12.67 to 12.62 updates a cycle.
+Four ports need about half the crossbar inputs of a full eight-slot write
+(58 lane inputs and 16 rotation inputs per bank against 128). On random bins
+some bank receives more than four lanes of one beat in about 4% of beats, and
+the rate stays above 12.5 updates a cycle. With two ports the throughput test
+measured 8.68 updates a cycle, below the target.
 
 Side bins and markers
 ---------------------
@@ -104,9 +106,9 @@ Side bins and markers
 * A beat's merged underflow and overflow sums are driven on ``side_valid`` and
   ``side_weight`` in the cycle after the beat leaves stage C, with
   ``side_set``. Stage B registers which lane heads each side class (at most
-  one each), and the side output register selects its weight from stage C. The marker behind the beat is admitted one cycle later at the
-  earliest, so every side update reaches csw_bins before its marker leaves any
-  queue.
+  one each), and the side output register selects its weight from stage C.
+  The marker behind the beat is admitted one cycle later at the earliest, so
+  every side update reaches csw_bins before its marker leaves any queue.
 * A marker waits in stage C until every queue has space (counting pops), then
   enters every queue in the same cycle with its ``read_error`` bit.
 * The set bit starts at 0 after reset and toggles when a marker is admitted.
@@ -167,5 +169,23 @@ flat beats a cycle     1            1
 =====================  ===========  ===========
 
 The tests also build and pass under Verilator with ``--timing --assert``.
-Timing at 384 MHz has not been checked by synthesis yet. The stage contents
-above follow the budget of one 32-bit add per stage.
+
+Timing and area
+---------------
+
+We synthesize the unit alone with each build's parameters at the slow corner
+and 2,604 ps (``make synth SYNTH_UNITS=csw_conflict``):
+
+=====  ===========  ======  =========
+Build  Worst slack  Cells   Registers
+=====  ===========  ======  =========
+large  1,044 ps     78,316  9,160
+small  1,151 ps     16,661  3,303
+=====  ===========  ======  =========
+
+Every one of the 200 worst endpoints starts at ``bank_ready`` with the 781 ps
+input budget and runs through the stage C hold into the stage B and C
+enables. Between registers the layout estimate puts the stage B add at
+866 ps, the merge tree at 841 ps and the admission loop into the queue counts
+at 833 ps. The bank queue storage (16 x 8 entries of 43 bits) and the lane
+to rank crossbar are about half of the large build's cells.
