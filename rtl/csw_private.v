@@ -51,6 +51,9 @@ module csw_private #(
   localparam STAGES = 5;
   localparam LANE_OUT_WIDTH = 1 + 2 + BIN_INDEX_WIDTH + UPDATE_WIDTH;
   localparam OUT_WIDTH = 2 + LANES * LANE_OUT_WIDTH;
+  localparam FLOP_ARRAY_BITS = 4096;
+  localparam OUT_PARTS = (OUT_WIDTH * OUT_DEPTH + FLOP_ARRAY_BITS - 1) / FLOP_ARRAY_BITS;
+  localparam OUT_PART_WIDTH = (OUT_WIDTH + OUT_PARTS - 1) / OUT_PARTS;
 
   // OP KINDS
   localparam [1:0] OP_DIRECT = 2'd0;
@@ -401,29 +404,63 @@ module csw_private #(
   wire out_push = out_op_valid && (out_marker || (beat_lane_valid != {LANES{1'b0}}));
 
   // OUTPUT FIFO
+  // The entry is split over several FIFOs that move together, to keep each
+  // flop array within the 4,096 bits that synthesis takes as flops.
   wire [OUT_WIDTH-1:0] out_data;
+  wire [OUT_WIDTH-1:0] out_push_data = {
+    out_marker,
+    out_marker && read_error_reg[LAST],
+    beat_lane_valid,
+    beat_side,
+    beat_bin,
+    beat_weight
+  };
 
-  csw_fifo #(
-      .WIDTH(OUT_WIDTH),
-      .DEPTH(OUT_DEPTH)
-  ) u_out (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(out_push),
-      .push_ready(out_push_ready),
-      .push_data({
-        out_marker,
-        out_marker && read_error_reg[LAST],
-        beat_lane_valid,
-        beat_side,
-        beat_bin,
-        beat_weight
-      }),
-      .pop_valid(acc_valid),
-      .pop_ready(acc_ready),
-      .pop_data(out_data),
-      .count(out_count)
-  );
+  genvar part;
+  generate
+    for (part = 0; part < OUT_PARTS; part = part + 1) begin : g_out
+      localparam PART_LOW = part * OUT_PART_WIDTH;
+      localparam PART_WIDTH = (part == OUT_PARTS - 1) ? OUT_WIDTH - PART_LOW : OUT_PART_WIDTH;
+      if (part == 0) begin : g_lead
+        csw_fifo #(
+            .WIDTH(PART_WIDTH),
+            .DEPTH(OUT_DEPTH)
+        ) u_out (
+            .clk(clk),
+            .rst_n(rst_n),
+            .push_valid(out_push),
+            .push_ready(out_push_ready),
+            .push_data(out_push_data[PART_LOW+:PART_WIDTH]),
+            .pop_valid(acc_valid),
+            .pop_ready(acc_ready),
+            .pop_data(out_data[PART_LOW+:PART_WIDTH]),
+            .count(out_count)
+        );
+      end else begin : g_follow
+        // same level as the lead part at all times
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire                       follow_push_ready;
+        wire                       follow_pop_valid;
+        wire [OUT_COUNT_WIDTH-1:0] follow_count;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        csw_fifo #(
+            .WIDTH(PART_WIDTH),
+            .DEPTH(OUT_DEPTH)
+        ) u_out (
+            .clk(clk),
+            .rst_n(rst_n),
+            .push_valid(out_push),
+            .push_ready(follow_push_ready),
+            .push_data(out_push_data[PART_LOW+:PART_WIDTH]),
+            .pop_valid(follow_pop_valid),
+            .pop_ready(acc_ready),
+            .pop_data(out_data[PART_LOW+:PART_WIDTH]),
+            .count(follow_count)
+        );
+      end
+    end
+  endgenerate
 
   assign {acc_marker, acc_read_error, acc_lane_valid, acc_side, acc_bin, acc_weight} = out_data;
 

@@ -104,31 +104,50 @@ module csw_private_lane #(
   );
 
   // FORWARDING AT STAGE 2
-  // Stages 3 to 5 hold every write that the RAM read of stage 2 missed.
-  function [VALUE_WIDTH-1:0] forward;
-    input half;
-    input [VALUE_WIDTH-1:0] ram_value;
-    begin
-      if (flush3_reg && word3_reg == word2_reg) begin
-        forward = {VALUE_WIDTH{1'b0}};
-      end else if (pixel3_reg && word3_reg == word2_reg && half3_reg == half) begin
-        forward = value3_reg;
-      end else if (flush4_reg && word4_reg == word2_reg) begin
-        forward = {VALUE_WIDTH{1'b0}};
-      end else if (pixel4_reg && word4_reg == word2_reg && half4_reg == half) begin
-        forward = value4_reg;
-      end else if (flush5_reg && word5_reg == word2_reg) begin
-        forward = {VALUE_WIDTH{1'b0}};
-      end else if (pixel5_reg && word5_reg == word2_reg && half5_reg == half) begin
-        forward = value5_reg;
-      end else begin
-        forward = ram_value;
-      end
-    end
-  endfunction
+  // Stages 3 to 5 hold every write that the RAM read of stage 2 missed. The
+  // youngest write of a half wins, and a word flush wrote 0 to both halves.
+  wire                   word3_hit = word3_reg == word2_reg;
+  wire                   word4_hit = word4_reg == word2_reg;
+  wire                   word5_hit = word5_reg == word2_reg;
+  reg  [VALUE_WIDTH-1:0] current_low;
+  reg  [VALUE_WIDTH-1:0] current_high;
 
-  wire [VALUE_WIDTH-1:0] current_low = forward(1'b0, read_data[VALUE_WIDTH-1:0]);
-  wire [VALUE_WIDTH-1:0] current_high = forward(1'b1, read_data[RAM_WIDTH-1:VALUE_WIDTH]);
+  always @(*) begin
+    if (flush3_reg && word3_hit) begin
+      current_low = {VALUE_WIDTH{1'b0}};
+    end else if (pixel3_reg && word3_hit && !half3_reg) begin
+      current_low = value3_reg;
+    end else if (flush4_reg && word4_hit) begin
+      current_low = {VALUE_WIDTH{1'b0}};
+    end else if (pixel4_reg && word4_hit && !half4_reg) begin
+      current_low = value4_reg;
+    end else if (flush5_reg && word5_hit) begin
+      current_low = {VALUE_WIDTH{1'b0}};
+    end else if (pixel5_reg && word5_hit && !half5_reg) begin
+      current_low = value5_reg;
+    end else begin
+      current_low = read_data[VALUE_WIDTH-1:0];
+    end
+  end
+
+  always @(*) begin
+    if (flush3_reg && word3_hit) begin
+      current_high = {VALUE_WIDTH{1'b0}};
+    end else if (pixel3_reg && word3_hit && half3_reg) begin
+      current_high = value3_reg;
+    end else if (flush4_reg && word4_hit) begin
+      current_high = {VALUE_WIDTH{1'b0}};
+    end else if (pixel4_reg && word4_hit && half4_reg) begin
+      current_high = value4_reg;
+    end else if (flush5_reg && word5_hit) begin
+      current_high = {VALUE_WIDTH{1'b0}};
+    end else if (pixel5_reg && word5_hit && half5_reg) begin
+      current_high = value5_reg;
+    end else begin
+      current_high = read_data[RAM_WIDTH-1:VALUE_WIDTH];
+    end
+  end
+
   wire [VALUE_WIDTH-1:0] current = half2_reg ? current_high : current_low;
 
   // ADD AND THRESHOLD

@@ -32,7 +32,9 @@ Port                   Width                            Large  Small
   every word of every lane has been written with 0. No update is accepted
   before that.
 * ``acc_valid`` comes from an 8-entry output FIFO. The pipeline never stalls
-  after issue, because every op in flight holds a credit in that FIFO.
+  after issue, because every op in flight holds a credit in that FIFO. The
+  FIFO is split by bits over two ``csw_fifo`` instances in the large build,
+  so that no flop array holds more than 4,096 bits.
 
 Storage
 -------
@@ -76,6 +78,11 @@ Cycle  Work
   over the lanes by a two-stage tree of four-input adds (26 then 28 bits in
   the large build), and sent as one beat on lanes 0 and 1 with bins ``2w``
   and ``2w+1``.
+
+The unit synthesizes alone with its large-build parameters to 43,000 cells
+and 16 macros, with 817 ps of slack at 384 MHz at the slow corner before
+layout (33,000 cells and 849 ps in the small build). The worst paths run from
+``upd_valid`` and ``upd_marker`` through the op select.
 
 Ops
 ---
