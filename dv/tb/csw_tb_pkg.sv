@@ -432,6 +432,10 @@ package csw_tb_pkg;
     bit r_valid = 0;
     int job_beats_served[int];
     bit job_read_failed[int];
+    bit r_failed = 0;
+    bit ar_waiting = 0;
+    longint ar_issue_cycle = 0;
+    longint read_failure_cycle = 0;
     csw_write_burst_t pending_writes[$];
     csw_write_beat_t write_beats[$];
     int w_beat = 0;
@@ -569,6 +573,10 @@ package csw_tb_pkg;
             csw_log::error("memory master valid or ready high in reset");
           end
         end
+        if (!reset_now && vif.arvalid && !ar_waiting) begin
+          ar_waiting = 1;
+          ar_issue_cycle = cycle;
+        end
         if (!reset_now) begin
           if (vif.wvalid && w_side_beat == 0 && w_side_bursts + 1 > aw_handshakes + vif.awvalid) begin
             csw_log::error("write data ahead of its burst address");
@@ -583,6 +591,7 @@ package csw_tb_pkg;
 
         if (reset_now) begin
           drop_all();
+          ar_waiting = 0;
           reset_release_cycle = cycle + 1;
           vif.arready <= 0;
           vif.rvalid <= 0;
@@ -596,6 +605,8 @@ package csw_tb_pkg;
         // READ ADDRESS
         if (ar_fire) begin
           csw_read_burst_t burst;
+          longint issued = ar_issue_cycle;
+          ar_waiting = 0;
           check_address_fields("read", vif.arid, ar_address, ar_length, vif.arsize, vif.arburst,
                                vif.arlock, vif.arcache, vif.arprot, vif.arqos);
           burst.address = ar_address;
@@ -608,21 +619,26 @@ package csw_tb_pkg;
           end
           foreach (pending_reads[i]) begin
             if (pending_reads[i].job != burst.job && pending_reads[i].job >= 0 &&
-                job_read_failed.exists(pending_reads[i].job)) begin
-              csw_log::error($sformatf("job %0d read issued before the failed job's beats arrived",
-                                       burst.job));
+                job_read_failed.exists(pending_reads[i].job) && issued > read_failure_cycle) begin
+              csw_log::error($sformatf("job %0d read %h issued %0d cycles after job %0d's read error, before its beats arrived",
+                                       burst.job, ar_address, issued - read_failure_cycle, pending_reads[i].job));
             end
           end
           if (r_active && r_burst.job != burst.job && r_burst.job >= 0 &&
-              job_read_failed.exists(r_burst.job)) begin
-            csw_log::error($sformatf("job %0d read issued before the failed job's beats arrived",
-                                     burst.job));
+              job_read_failed.exists(r_burst.job) && issued > read_failure_cycle) begin
+            csw_log::error($sformatf("job %0d read %h issued %0d cycles after job %0d's read error, before its beats arrived",
+                                     burst.job, ar_address, issued - read_failure_cycle, r_burst.job));
           end
           pending_reads.push_back(burst);
         end
 
         // READ DATA
+        // A failed job counts from the cycle its error beat is accepted
         if (r_fire) begin
+          if (r_failed && r_burst.job >= 0 && !job_read_failed.exists(r_burst.job)) begin
+            job_read_failed[r_burst.job] = 1;
+            read_failure_cycle = cycle;
+          end
           if (first_beat_cycle < 0) first_beat_cycle = cycle;
           last_beat_cycle = cycle;
           beats_accepted++;
@@ -719,13 +735,11 @@ package csw_tb_pkg;
               int served;
               if (!job_beats_served.exists(r_burst.job)) job_beats_served[r_burst.job] = 0;
               served = job_beats_served[r_burst.job]++;
-              if (scoreboard.jobs[r_burst.job].read_error_beat == served) begin
-                failed = 1;
-                job_read_failed[r_burst.job] = 1;
-              end
+              if (scoreboard.jobs[r_burst.job].read_error_beat == served) failed = 1;
             end
             vif.rdata <= beat_data(address);
             vif.rresp <= failed ? RESP_SLVERR : RESP_OKAY;
+            r_failed = failed;
             vif.rlast <= (r_beat == r_burst.beats - 1);
             vif.rid <= 0;
             r_valid = 1;
