@@ -137,8 +137,9 @@ million states, under a minute each with two threads).
   We do both at issue, so the end flush starts one cycle after the marker
   arrives.
 * With whole-word writes the model loses a count when a pixel op on the
-  sibling bin follows a word flush (the R2 fault of the plan review). Test
-  ``private-model-flush-then-sibling`` repeats that trace at every spacing.
+  sibling bin follows a word flush, which is the sibling-bin fault of the
+  design review. Test ``private-model-flush-then-sibling`` repeats that
+  trace at every spacing.
 * Without forwarding from stage 5 the next job's first op on a word, three
   cycles after that word's last flush, sees the flushed value again. Test
   ``private-model-next-job-after-flush`` repeats it.
