@@ -6,18 +6,22 @@
 -- read data arrives at stage 2, where forwarding and the add happen, stage 3
 -- writes the RAM (a pixel lane its own half, a word flush both halves) and
 -- stage 3 hands the beat to the banks (the RTL does it at stage 5, after
--- the adder tree, which adds nothing to the protocol). A bank reads at issue, adds at its
--- stage 2 with forwarding from stages 3 to 5 and writes at stage 3.
+-- the adder tree, which adds nothing to the protocol). A bank reads at
+-- issue, adds at its stage 2 with forwarding from stages 3 to 5 and writes
+-- at stage 3.
 --
 -- Left out: output backpressure (the output FIFO and its credits; acc_ready
 -- is always high here), the direct path, side lanes, more than one word
 -- (so the dirty vector is one bit and a snapshot is that bit), the adder
 -- tree stages (the word-flush sum is formed at stage 2 and leaves at stage
--- 3), bank queues and
--- replay (two bins in two banks never collide),
--- the 48-bit clamp and more than MAX_OPS pixel beats per job. Weights are +1
--- only, because negative weights took the state space past five minutes. The threshold
--- is 2 instead of 2^22, so the private range is -1 to 1 between ops.
+-- 3), bank queues and replay (two bins in two banks never collide), the
+-- 48-bit clamp and more than MAX_OPS pixel beats per job. Weights are +1
+-- only, because negative weights took the state space past five minutes.
+-- The threshold is 2 instead of 2^22, so a private bin holds 0 or 1 between
+-- ops.
+--
+-- The clock rule is always enabled, so the search finds no deadlock by
+-- itself. Progress is checked by a bound on the cycles a marker waits.
 
 const
   LANES: 2;
