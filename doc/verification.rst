@@ -114,8 +114,9 @@ Test                   What it checks
                        alone
 ``queue-overflow``     20 pushes behind a long job, ``QUEUE_OVERFLOW``, the jobs
                        that were kept
-``reset``              reset with jobs in flight, a push in the first cycle after
-                       reset, then fresh jobs
+``reset``              reset with reads in flight, a push in the first cycle after
+                       reset, fresh jobs, then a reset with writes in flight and
+                       fresh jobs again
 ``measure``            the performance figures below
 ``model-spectral``     the model alone against every case file's fft2 values
 =====================  ==========================================================

@@ -146,6 +146,10 @@ module tb;
       env.push(job);
     end
     repeat (600) @(posedge clk);
+    $display("CSW_INFO reset with %0d read bursts, %0d write bursts and %0d responses outstanding",
+             env.axi.pending_reads.size() + env.axi.r_active, env.axi.pending_writes.size(),
+             env.axi.responses.size());
+    if (env.axi.pending_reads.size() + env.axi.r_active == 0) csw_log::error("no reads in flight at reset");
     rst_n <= 0;
     repeat (6) @(posedge clk);
     env.scoreboard.forget_all();
@@ -170,6 +174,31 @@ module tb;
       end while (status[20:16] == 0 && polls < 200);
       env.pop_record();
     end
+    for (int i = 0; i < 6; i++) fresh.push_back(env.random_histogram());
+    env.run_jobs(fresh);
+
+    // Second reset while results are being written
+    for (int i = 0; i < 3; i++) begin
+      job = env.histogram(0, 64, 4, env.model.shared_bins, 1, 1, 1, 1, 0, 0);
+      env.place(job, 0);
+      env.fill_random(job);
+      env.push(job);
+    end
+    begin
+      int waited = 0;
+      while (env.axi.pending_writes.size() + env.axi.responses.size() == 0 && waited < 100000) begin
+        @(posedge clk);
+        waited++;
+      end
+    end
+    $display("CSW_INFO reset with %0d write bursts and %0d responses outstanding",
+             env.axi.pending_writes.size(), env.axi.responses.size());
+    if (env.axi.pending_writes.size() + env.axi.responses.size() == 0) begin
+      csw_log::error("no writes in flight at reset");
+    end
+    reset_block(4);
+    env.scoreboard.forget_all();
+    fresh.delete();
     for (int i = 0; i < 6; i++) fresh.push_back(env.random_histogram());
     env.run_jobs(fresh);
   endtask
