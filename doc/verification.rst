@@ -21,7 +21,8 @@ compiled with it when they exist.
 We use plain classes, no UVM:
 
 * ``csw_register_driver`` performs AXI4-Lite reads and writes. Address and
-  data of a write are offered in random order with random delays.
+  data of a write are offered in random order with random delays, and
+  ``prot`` is random.
 * ``csw_axi_memory`` is the slave on both memory masters. Reads return after a
   random or fixed latency with random gaps in ``rvalid``. Writes see random
   ``awready`` and ``wready`` and a random or fixed B latency. It can answer
@@ -78,7 +79,8 @@ Test                   What it checks
 =====================  ==========================================================
 ``registers``          ID, VERSION, CAPS0, CAPS1, unmapped SLVERR with data 0,
                        writes to read-only registers, byte strobes, reserved bits,
-                       pop of an empty completion queue
+                       byte addresses, a read and a write at once, pop of an empty
+                       completion queue
 ``hist-random``        40 random histogram jobs (formats, shifts, offsets, tiles,
                        strides, ROI sizes)
 ``hist-offsets``       ROIs at every byte offset within a beat for all four

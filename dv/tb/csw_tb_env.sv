@@ -247,6 +247,35 @@ package csw_tb_env_pkg;
       if (value != 32'h00FF_FFFF) csw_log::error($sformatf("SWEEP_PERIOD reads %h", value));
       registers.write_okay(REG_SWEEP_PERIOD, 0);
 
+      // Address bits 1:0 are ignored
+      registers.write('h122, 32'h0000_BEEF, 4'hF, response);
+      registers.read('h121, value, response);
+      if (value != 32'h0000_BEEF) csw_log::error($sformatf("DESC_OFFSET by byte address reads %h", value));
+      registers.write_okay('h120, 0);
+
+      // A read and a write at the same time
+      for (int i = 0; i < 8; i++) begin
+        bit [31:0] written = $urandom();
+        bit [31:0] seen;
+        bit [1:0] write_response;
+        bit [1:0] read_response;
+        registers.write_okay('h104, 32'h1234_0000 + i);
+        fork
+          registers.write('h104, written, 4'hF, write_response);
+          begin
+            repeat ($urandom_range(0, 3)) @(posedge axil_vif.clk);
+            registers.read(REG_ID, seen, read_response);
+          end
+        join
+        if (write_response != RESP_OKAY || read_response != RESP_OKAY || seen != 32'h4353_5748) begin
+          csw_log::error($sformatf("concurrent access answered %0d/%0d, ID %h", write_response,
+                                   read_response, seen));
+        end
+        registers.read_okay('h104, seen);
+        if (seen != written) csw_log::error($sformatf("DESC_SRC_LO %h after concurrent write of %h", seen, written));
+      end
+      registers.write_okay('h104, 0);
+
       // Pop of an empty completion queue
       registers.write_okay(REG_DONE_POP, 1);
       check_idle();

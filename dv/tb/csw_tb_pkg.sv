@@ -65,6 +65,7 @@ package csw_tb_pkg;
       end
       if (!immediate) @(posedge vif.clk);
       vif.awaddr <= address[11:0];
+      vif.awprot <= $urandom();
       vif.wdata <= data;
       vif.wstrb <= strobe;
       vif.bready <= 1;
@@ -108,6 +109,7 @@ package csw_tb_pkg;
       bit done = 0;
       @(posedge vif.clk);
       vif.araddr <= address[11:0];
+      vif.arprot <= $urandom();
       vif.arvalid <= 1;
       vif.rready <= 1;
       while (!done) begin
