@@ -110,8 +110,9 @@ Test                   What it checks
                        descriptor, in order, one record each
 ``bad-descriptors``    each descriptor check on its own, each followed by a good
                        job
-``read-error``         SLVERR on a random beat of a job, partial counts, the
-                       next job's reads
+``read-error``         SLVERR on the first, the last or a random beat of a
+                       histogram or spectral job, partial counts, the next job's
+                       reads
 ``write-error``        SLVERR on a write response, ``WRITE_ERROR`` on that job
                        alone
 ``queue-overflow``     20 pushes behind a long job, ``QUEUE_OVERFLOW``, the jobs

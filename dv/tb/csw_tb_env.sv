@@ -738,11 +738,17 @@ package csw_tb_env_pkg;
 
     task test_read_error();
       csw_job jobs[$];
-      for (int i = 0; i < 6; i++) begin
-        csw_job job = random_histogram();
+      for (int i = 0; i < 9; i++) begin
+        csw_job job = (i % 2) ? random_spectral() : random_histogram();
         csw_job after = random_histogram();
         int beats = model.read_beat_count(job);
-        if (model.descriptor_ok(job) && beats > 0) job.read_error_beat = $urandom_range(0, beats - 1);
+        if (model.descriptor_ok(job) && beats > 0) begin
+          case (i % 3)
+            0: job.read_error_beat = 0;
+            1: job.read_error_beat = beats - 1;
+            default: job.read_error_beat = $urandom_range(0, beats - 1);
+          endcase
+        end
         jobs.push_back(job);
         jobs.push_back(after);
       end
