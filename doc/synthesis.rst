@@ -51,7 +51,7 @@ net with a large fan-out looks slower than it will be after layout.
 Unit results
 ------------
 
-Measured on the RTL as of commit ``c214a96``. Slack in ps at the slow corner.
+Measured on the RTL as of commit ``c6d760f``. Slack in ps at the slow corner.
 
 ===============  =====  ===========  =======  ======  =================================================
 Unit             Build  Worst slack  Cells    Macros  Measured by
@@ -97,7 +97,9 @@ csw_out (large)
   synthesis built as a ripple chain. The multiply should be split into three
   partial products, or its partial products kept in carry-save form into the
   next stage, and the 50-bit sum should be split over two stages with a
-  registered carry. The small build, with one word per beat, passes.
+  registered carry. The small build, with one word per beat, passes, and
+  the large unit closes in layout (see below), so these paths have little
+  margin rather than a fault.
 
 Whole design
 ------------
@@ -121,8 +123,8 @@ is proved equal to the RTL.
 Unit       Build  WC setup    WC hold    BC setup    BC hold    DRC     Unrouted  Equivalence
 =========  =====  ==========  =========  ==========  =========  ======  ========  ===========
 csw_fetch  large  743.09      53.80      878.15      3.74       0       0         proved
-csw_index  large  1,000.08    81.52      1,416.73    15.68      0       0         not run
-csw_out    large  204.86      74.19      751.42      13.67      0       0         not run
+csw_index  large  1,000.08    81.52      1,416.73    15.68      0       0         proved
+csw_out    large  204.86      74.19      751.42      13.67      0       0         proved
 csw_bins   large  --          --         --          --         8,222   --        not run
 =========  =====  ==========  =========  ==========  =========  ======  ========  ===========
 
@@ -130,7 +132,11 @@ Each row was measured by ``make pnr PNR_UNITS=<unit> PNR_BUILD=large``.
 The csw_out layout closes with 205 ps to spare, although its synthesis
 figure above is negative, because the layout buffers the high fan-out nets
 that the synthesis report times unbuffered. The csw_bins layout does not
-close. The router leaves 8,222 violations, nearly all on M4 at the pins and
-power connections of the 64 register files, so extraction refuses the
-layout and no slack is reported. The register files need more room around
-their pins than the 2 um halo gives.
+close. The router leaves 8,222 violations, 89% of them on M4, where every
+pin and the power rails of the ``fakeregfile_128x64`` lie. 57% involve
+``VDD`` or ``VSS``, and 31% name a register file. Extraction then refuses
+the layout, so no slack is reported. A trial with a 6 um halo (``make
+pnr-csw_bins.large MACRO_PLACE_HALO="6 6"``) left 8,492 violations of the
+same kinds, so more room alone does not cure it. The next steps are to place
+the 64 register files by hand in columns with their pin edges facing open
+channels, and to check the power grid over the register files.
