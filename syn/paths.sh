@@ -17,14 +17,14 @@ awk -v count="$count" '
   /^Endpoint / {
     flush()
     endpoint = $2; sub(/,$/, "", endpoint)
-    sub(/\$_[A-Z_]+\/[A-Z]+$/, "", endpoint)
+    sub(/\$_[A-Z0-9_]+\/[A-Z]+$/, "", endpoint)
     slack = $4
     start = ""; depth = 0; arrival = ""
     next
   }
   /^Startpoint / {
     start = $2; sub(/,$/, "", start)
-    sub(/\$_[A-Z_]+\/CLK$/, "", start)
+    sub(/\$_[A-Z0-9_]+\/CLK$/, "", start)
     sub(/\/CLK$/, "", start)
     next
   }
