@@ -14,7 +14,7 @@ Testbench
 The testbench top (``tb`` in ``dv/tb/csw_tb_top.sv``) instantiates
 ``csw_hist_large``, or ``csw_hist_small`` when ``CSW_SMALL`` is defined. It
 owns the clock, the synchronous reset and a cycle watchdog (``+MAX_CYCLES``,
-3,000,000 by default). The test is chosen by ``+TEST=name``, and the spectral
+3,000,000 by default and 12,000,000 for the two longest tests). The test is chosen by ``+TEST=name``, and the spectral
 case folder by ``+CASES=dir``. The bound checkers in ``dv/checkers`` are
 compiled with it when they exist.
 
@@ -43,8 +43,11 @@ The memory model checks every burst against the specification:
   ``AxPROT`` 0, ``AxQOS`` 0, bus-aligned address, no 256-byte crossing.
 * Read and write bursts exactly as predicted, in job order (after a read
   error the job's remaining read bursts may be missing).
-* No more than 32 read bursts outstanding, and no read of the next job while
-  beats of a failed job are still due.
+* No more than 32 read bursts outstanding. After a read error, no read of
+  the next job may raise ``arvalid`` later than the cycle the error beat is
+  accepted while beats of the failed job are still due. A read whose
+  ``arvalid`` was already high must complete under AXI rules, so it is
+  allowed.
 * ``wstrb`` set on every byte of the job's output words and clear past the
   last word, ``wlast`` on the last beat, ``awvalid`` no later than the first
   ``wvalid`` of its burst. Because every strobed byte must lie in a job's
