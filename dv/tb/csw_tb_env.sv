@@ -875,6 +875,17 @@ package csw_tb_env_pkg;
       fill_random(job);
       measure_job(job, "random-priv-bins-sweep", pixel_target, 0, 0);
       registers.write_okay(REG_SWEEP_PERIOD, 0);
+      registers.write_okay(REG_IRQ_ENABLE, 0);
+      irq_enable = 0;
+    endtask
+
+    // Kept apart from the throughput figures so that a latency miss of the
+    // full spectral job is reported on its own.
+    task test_measure_spectral();
+      csw_job job;
+      axi.set_random(0);
+      registers.write_okay(REG_IRQ_ENABLE, 1);
+      irq_enable = 1;
 
       job = new();
       job.mode = 1;

@@ -243,6 +243,7 @@ module tb;
       "write-error": env.test_write_error();
       "queue-overflow": env.test_queue_overflow();
       "measure": env.test_measure();
+      "measure-spectral": env.test_measure_spectral();
       "model-spectral": env.test_model_spectral();
       "reset": test_reset();
       default: csw_log::error($sformatf("unknown test %s", test_name));
