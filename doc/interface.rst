@@ -319,8 +319,10 @@ After a read response that is not OKAY, the block counts every pixel whose
 bytes arrived in an earlier beat of the job, and no pixel of that beat or of
 any later beat of the job. It issues no further reads for the job, and takes
 and drops the remaining beats of bursts already issued. It then reads out
-the partial bins as usual. The next job's reads are issued only after every
-beat of the failed job's bursts has arrived.
+the partial bins as usual. A read whose ``arvalid`` was already high when
+the error beat was accepted still completes, as AXI requires, and its beats
+are taken and dropped. The next job's reads are issued only after every beat
+of the failed job's bursts has arrived.
 
 A write error marks only its own job.
 
@@ -363,7 +365,7 @@ Performance
 -----------
 
 Throughput is pixels over the cycles from the first to the last pixel beat
-accepted, for 256x256 12-bit pixels on bus-aligned rows with a 120-cycle read
+accepted, both counted, for 256x256 12-bit pixels on bus-aligned rows with a 120-cycle read
 latency and registers at reset values.
 
 ==========================================  ===========  ===========
