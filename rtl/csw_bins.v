@@ -272,38 +272,39 @@ module csw_bins #(
   assign rd_data = readout_side_delay_reg[1] ? side_data : value_data;
 
   // SET STATE
-  reg [1:0] set_drained_reg;
-  reg [1:0] set_overflow_reg;
-  reg [1:0] set_read_error_reg;
-
   genvar set;
   generate
     for (set = 0; set < 2; set = set + 1) begin : g_set_state
       reg  [BANKS-1:0] done_reg;  // banks that retired the set's marker
+      reg              drained_reg;
+      reg              overflow_reg;
+      reg              read_error_reg;
       wire             released = set_release && (set_release_id == set);
       wire [BANKS-1:0] set_retire = retire_valid & (set ? retire_set : ~retire_set);
       wire             set_error = |(set_retire & retire_read_error);
       wire             bank_clamp = |(clamp_valid & (set ? clamp_set : ~clamp_set));
       wire             side_bin_clamp = |side_clamp[2*set+:2];
 
+      // One register per set and block, so that no vector is written from
+      // two processes.
       always @(posedge clk) begin
         if (!rst_n || released) begin
-          done_reg                <= {BANKS{1'b0}};
-          set_drained_reg[set]    <= 1'b0;
-          set_overflow_reg[set]   <= 1'b0;
-          set_read_error_reg[set] <= 1'b0;
+          done_reg       <= {BANKS{1'b0}};
+          drained_reg    <= 1'b0;
+          overflow_reg   <= 1'b0;
+          read_error_reg <= 1'b0;
         end else begin
-          done_reg                <= done_reg | set_retire;
-          set_drained_reg[set]    <= &done_reg;
-          set_overflow_reg[set]   <= set_overflow_reg[set] || bank_clamp || side_bin_clamp;
-          set_read_error_reg[set] <= set_read_error_reg[set] || set_error;
+          done_reg       <= done_reg | set_retire;
+          drained_reg    <= &done_reg;
+          overflow_reg   <= overflow_reg || bank_clamp || side_bin_clamp;
+          read_error_reg <= read_error_reg || set_error;
         end
       end
+
+      assign set_drained[set]    = drained_reg;
+      assign set_overflow[set]   = overflow_reg;
+      assign set_read_error[set] = read_error_reg;
     end
   endgenerate
-
-  assign set_drained    = set_drained_reg;
-  assign set_overflow   = set_overflow_reg;
-  assign set_read_error = set_read_error_reg;
 
 endmodule
