@@ -119,16 +119,18 @@ passes when the router reports no DRC violation, every signal net is routed,
 no setup or hold slack is negative at either corner, and the routed netlist
 is proved equal to the RTL.
 
-=========  =====  ==========  =========  ==========  =========  ======  ========  ===========
-Unit       Build  WC setup    WC hold    BC setup    BC hold    DRC     Unrouted  Equivalence
-=========  =====  ==========  =========  ==========  =========  ======  ========  ===========
-csw_fetch  large  743.09      53.80      878.15      3.74       0       0         proved
-csw_index  large  1,000.08    81.52      1,416.73    15.68      0       0         proved
-csw_out    large  204.86      74.19      751.42      13.67      0       0         proved
-csw_bins   large  --          --         --          --         8,222   --        not run
-=========  =====  ==========  =========  ==========  =========  ======  ========  ===========
+============  =====  ========  =======  ========  =======  =====  ========  ===========
+Unit          Build  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
+============  =====  ========  =======  ========  =======  =====  ========  ===========
+csw_fetch     large  743.09    53.80    878.15    3.74     0      0         proved
+csw_index     large  1,000.08  81.52    1,416.73  15.68    0      0         proved
+csw_conflict  large  415.19    79.41    1,150.47  15.71    0      0         proved
+csw_out       large  204.86    74.19    751.42    13.67    0      0         proved
+csw_bins      large  --        --       --        --       8,222  --        not run
+============  =====  ========  =======  ========  =======  =====  ========  ===========
 
-Each row was measured by ``make pnr PNR_UNITS=<unit> PNR_BUILD=large``.
+Each row was measured by ``make pnr PNR_UNITS=<unit> PNR_BUILD=large``,
+with slack in ps.
 The csw_out layout closes with 205 ps to spare, although its synthesis
 figure above is negative, because the layout buffers the high fan-out nets
 that the synthesis report times unbuffered. The csw_bins layout does not
@@ -140,3 +142,5 @@ pnr-csw_bins.large MACRO_PLACE_HALO="6 6"``) left 8,492 violations of the
 same kinds, so more room alone does not cure it. The next steps are to place
 the 64 register files by hand in columns with their pin edges facing open
 channels, and to check the power grid over the register files.
+csw_regs and the large csw_private were not laid out, because neither
+synthesizes yet.
