@@ -35,7 +35,8 @@ for file in rtl/csw_"$unit"*.v; do
 done
 
 for kind in control data; do
-  next_id=$(($(grep -c -v '^#' "$table" || true) + 1))
+  last_id=$(grep -v '^#' "$table" | cut -f1 | sed 's/^M0*//' | sort -n | tail -1)
+  next_id=$((${last_id:-0} + 1))
   count=$control_count
   [ "$kind" = data ] && count=$data_count
   grep -P "\t$kind\$" "$candidates" |

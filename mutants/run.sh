@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Apply each mutant of the table to a copy of the repository and run its test there.
 # A mutant is killed when its test reports failure (a check or the cycle watchdog).
+# A mutant that the design read refuses does not build and must leave the table.
 # A build error or a crash without a result line is no kill and fails this run.
 # usage: mutants/run.sh [ID...]   (default: every row whose unit is listed in mutants/enabled.txt)
 set -uo pipefail
@@ -59,6 +60,13 @@ lines = open(path).read().split("\n")
 lines[number - 1] = text
 open(path, "w").write("\n".join(lines))
 PY
+  if ! (cd "$copy" && make --no-print-directory elab >"$root/$work/$id.elab" 2>&1); then
+    echo "NOBUILD $id: the design read refuses it, see $work/$id.elab; take the row out of the table"
+    printf '%s\tnobuild\n' "$id" >>"$results"
+    broken=$((broken + 1))
+    rm -rf "$copy"
+    continue
+  fi
   (cd "$copy" && timeout 900 make --no-print-directory "test-$test" LOG_DIR="$root/$work/$id.logs" >"$root/$work/$id.out" 2>&1)
   log="$work/$id.logs/$test.log"
   result=$(cat "$work/$id.logs/$test.result" 2>/dev/null)
