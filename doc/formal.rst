@@ -75,7 +75,7 @@ Results
 Task       Engine                       Depth  Run time      Result
 =========  ===========================  =====  ============  ======================
 job        abc bmc3                     14     about 10 s    pass (bounded)
-held       smtbmc yices                 12     over 10 min   undecided at step 8
+held       smtbmc yices                 12     over 6 min    undecided at step 9
 =========  ===========================  =====  ============  ======================
 
 Both tasks are bounded model checks. Reset and the clear of the four private
@@ -85,8 +85,10 @@ flush race at one stage of spacing. At depth 15 the solver did not finish
 within four minutes.
 
 The held task is kept in ``formal/csw_private.sby`` but is not part of
-``make formal``, because it did not reach a result at step 8, the first cycle
-in which a pixel op writes back. It runs with ``make formal-extra``.
+``make formal``. Steps 0 to 8 pass, but step 8, the first cycle in which a
+pixel op can write back, alone took about four and a half minutes, and step 9
+had no result after six. It runs with ``make formal-extra``, where its
+300-second time-out makes it fail.
 
 What is left out
 ----------------
