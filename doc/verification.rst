@@ -75,7 +75,7 @@ Tests
 
 Every test runs on both builds as ``top-large-NAME`` and ``top-small-NAME``
 with a fixed seed. Random read latency, gaps and backpressure are on in every
-test but ``measure``.
+test but ``measure`` and ``measure-spectral``.
 
 =====================  ==========================================================
 Test                   What it checks
@@ -123,14 +123,16 @@ Test                   What it checks
 ``reset``              reset with reads in flight, a push in the first cycle after
                        reset, fresh jobs, then a reset with writes in flight and
                        fresh jobs again
-``measure``            the performance figures below
+``measure``            the throughput figures below and the 256-bin job's latency
+``measure-spectral``   the latency of a full spectral job, apart so that a miss
+                       is reported on its own
 ``model-spectral``     the model alone against every case file's fft2 values
 =====================  ==========================================================
 
 Measurements
 ------------
 
-The ``measure`` test uses a fixed 120-cycle read and write response latency,
+The ``measure`` and ``measure-spectral`` tests use a fixed 120-cycle read and write response latency,
 no gaps and no backpressure, and registers at reset values except
 ``IRQ_ENABLE.DONE`` and the sweep period of one job. Frames are 256x256
 random 12-bit pixels with bus-aligned rows. Throughput is pixels over the
@@ -144,13 +146,16 @@ Measurement                 Large target    Small target
 ==========================  ==============  ==============
 ``random-priv-bins``        15.5            3.8
 ``flat-frame``              15.5            3.8
+``unaligned-8bit``          15.5            3.8
 ``random-shared-bins``      10              2.5
 ``random-priv-bins-sweep``  15.5            3.8
 ``*-latency``               400 cycles      400 cycles
 ==========================  ==============  ==============
 
 The sweep job uses a period of 4,096 cycles (large) or 600 (small). The
-latency is measured on the 256-bin (64 in the small build) job and on a
+``unaligned-8bit`` job reads 8-bit rows that start 5 bytes into a beat, so
+each row takes one more beat than an aligned one. The latency is measured on
+the 256-bin (64 in the small build) job and, in ``measure-spectral``, on a
 spectral job with N = 64, 8 pairs and 8-bit pixels.
 
 Cover points

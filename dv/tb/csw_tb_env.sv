@@ -866,6 +866,13 @@ package csw_tb_env_pkg;
       fill_flat(job, 2048);
       measure_job(job, "flat-frame", pixel_target, 0, 0);
 
+      // Rows that start 5 bytes into a beat take one more beat each
+      job = histogram(0, 256, 256, model.priv_bins, 1, 1, 1, 1, small_build ? 2 : 0, 0);
+      job.stride = 512;
+      place(job, 5);
+      fill_random(job);
+      measure_job(job, "unaligned-8bit", pixel_target, 0, 0);
+
       job = frame(model.shared_bins, 0);
       fill_random(job);
       measure_job(job, "random-shared-bins", wide_target, 0, 0);
