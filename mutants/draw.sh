@@ -3,6 +3,7 @@
 # usage: mutants/draw.sh UNIT CONTROL_COUNT DATA_COUNT TEST SEED
 # Lines are drawn with shuf from the unit's RTL files; a line counts as control
 # logic when it touches valid, ready, state, count, pointer or marker signals.
+# Lines already in the table, or taken out of it, are not drawn again.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 unit=$1
@@ -25,6 +26,10 @@ for file in rtl/csw_"$unit"*.v; do
       [ -z "$name" ] && continue
       case "$name" in \#*) continue ;; esac
       if [[ "$text" == *"$old"* ]]; then
+        stripped=$(echo "$text" | sed 's/^ *//')
+        if cut -f2,5 "$table" mutants/removed.tsv | grep -q -F -x -e "$file"$'\t'"$stripped"; then
+          break
+        fi
         kind=data
         if echo "$text" | grep -q -E "$control_pattern"; then kind=control; fi
         printf '%s\t%s\t%s\t%s\n' "$file" "$number" "$name" "$kind" >>"$candidates"
@@ -39,6 +44,7 @@ for kind in control data; do
   next_id=$((${last_id:-0} + 1))
   count=$control_count
   [ "$kind" = data ] && count=$data_count
+  [ "$count" -gt 0 ] || continue
   grep -P "\t$kind\$" "$candidates" |
     shuf --random-source=<(yes "$seed") -n "$count" |
     while IFS=$'\t' read -r file number name kind; do
