@@ -101,7 +101,10 @@ def main():
     out = options.out_dir
     lines = ["# Written by dv/coverage/plan.py from the test targets.", ""]
     lines.append("COV_BUILDS := " + " ".join(sorted(builds)))
-    lines.append("COV_RUNS := " + " ".join(name for name, *_ in tests))
+    # The largest builds start first, because they set the length of the run.
+    size = {label: len(source_files(compile_args)) for label, (_, compile_args, _) in builds.items()}
+    order = sorted(tests, key=lambda test: -size[test[1]])
+    lines.append("COV_RUNS := " + " ".join(test[0] for test in order))
     lines.append("")
     lines.append(".PHONY: all")
     lines.append("all: $(addprefix %s/results/,$(addsuffix .result,$(COV_RUNS)))" % out)
