@@ -139,8 +139,14 @@ pin and the power rails of the ``fakeregfile_128x64`` lie. 57% involve
 ``VDD`` or ``VSS``, and 31% name a register file. Extraction then refuses
 the layout, so no slack is reported. A trial with a 6 um halo (``make
 pnr-csw_bins.large MACRO_PLACE_HALO="6 6"``) left 8,492 violations of the
-same kinds, so more room alone does not cure it. The next steps are to place
-the 64 register files by hand in columns with their pin edges facing open
-channels, and to check the power grid over the register files.
+same kinds, and the small build (``make pnr PNR_UNITS=csw_bins
+PNR_BUILD=small``, 16 register files) left 2,224, every one of them within
+0.5 um of the left or right edge of a register file. So the fault is pin
+access at the register file edge, where the signal pins sit between the ends
+of the M4 power rails, and more room alone does not cure it. The next steps
+are to keep the power grid and other routes off the pin edges (routing
+blockages or a macro grid that stops short of them) and to place the
+register files with their pin edges facing open channels.
+
 csw_regs and the large csw_private were not laid out, because neither
 synthesizes yet.
