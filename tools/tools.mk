@@ -6,6 +6,8 @@ SIM := poppy sim
 SIM_FLAGS := --timescale 1ns/1ps
 SIM_SEED := --seed
 SIM_TOP := --top
+# $(call sim_random_init,SEED,MODULE): every state bit of MODULE starts at a random value
+sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 
 # DESIGN READ
 # $(call elab_design,TOP,FILE_LIST,MACRO_MODELS): no latch, loop, undriven or multiply driven net.
