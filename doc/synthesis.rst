@@ -127,9 +127,11 @@ csw_index     large  1,000.08  81.52    1,416.73  15.68    0      0         prov
 csw_conflict  large  415.19    79.41    1,150.47  15.71    0      0         proved
 csw_out       large  204.86    74.19    751.42    13.67    0      0         proved
 csw_bins      large  --        --       --        --       8,222  --        not run
+csw_private   small  645.02    64.64    834.34    11.14    0      0         proved
+csw_bins      small  --        --       --        --       2,224  --        not run
 ============  =====  ========  =======  ========  =======  =====  ========  ===========
 
-Each row was measured by ``make pnr PNR_UNITS=<unit> PNR_BUILD=large``,
+Each row was measured by ``make pnr PNR_UNITS=<unit> PNR_BUILD=<build>``,
 with slack in ps.
 The csw_out layout closes with 205 ps to spare, although its synthesis
 figure above is negative, because the layout buffers the high fan-out nets
