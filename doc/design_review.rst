@@ -25,7 +25,7 @@ First review
      - high
      - Underflow and overflow are two side bins per set, outside the bin
        array. Any ``T*B`` up to the shared bin count is accepted.
-     - COVER_R1
+     - ``top-large-hist-full-bins`` and ``top-small-hist-full-bins`` (one tile, and a 4x4 grid); the scoreboard checks that every histogram job's bins and side bins sum to its pixel count
    * - R2
      - Two bins share a private word. An op on bin 11 that reads the word
        before the op on bin 10 writes it back wrote the old bin 10 and lost a
@@ -33,35 +33,35 @@ First review
      - high
      - A pixel op writes only its own half of the word, and forwarding is per
        bin. A word flush writes both halves.
-     - COVER_R2
+     - ``private-spacing-*`` and ``private-model-flush-then-sibling-*`` (unit); ``top-*-hist-private`` and ``top-*-spectral-random`` (N = 6 and 62 among all even N)
    * - R3
      - An empty job (bad descriptor) has nothing to read out or write, so its
        set was never freed and the job never retired. Every later job hung.
      - high
      - An empty job frees its set when its marker has drained, and retires
        right after the job ahead of it.
-     - COVER_R3
+     - ``top-*-bad-descriptors``, ``top-*-mixed``; ``out-empty-*`` (unit: empty jobs on both set parities, two and three in a row)
    * - R4
      - A full spectral job read its 256 phase bins at one a cycle for the
        combine and needed about 555 cycles from the last pixel to completion.
      - high
      - The combine runs at the readout width, four terms a cycle in the large
        build, one pair at a time.
-     - COVER_R4
+     - ``top-*-measure-spectral`` and ``top-*-measure`` (completion latency); ``out-latency-*`` (unit). The small build misses the limit on the full spectral job, see the known issues
    * - R5
      - Tile widths below ``LANES`` were rejected, and a group spanning three
        tile columns would be misbinned.
      - medium
      - Each lane gets its tile column from a boundary mask and a prefix count,
        so any tile width from 1 runs at one group a cycle.
-     - COVER_R5
+     - ``top-*-hist-tiles`` (tile widths 1, 2, 3, 15, 16, 17 with remainders); ``index-histogram-*`` (unit)
    * - R6
      - Bank queues of depth 4 gave 9 to 10 pixels a cycle on 4,096 random
        bins, below the target of 10.
      - medium
      - Depth 8, and admission counts the entry that the bank pops in the same
        cycle.
-     - COVER_R6
+     - ``top-*-measure`` (``random-shared-bins``); ``conflict-throughput-*`` (unit)
    * - R7
      - A sweep pass stalls intake for every dirty word, so a period of 1,024
        cycles cut a random 256-bin job to about 14 pixels a cycle.
@@ -69,14 +69,14 @@ First review
      - The sweep is off after reset. Sweep ops take idle slots first. The
        specification states the cost of a pass and a period that keeps the
        target.
-     - COVER_R7
+     - ``top-*-measure`` (``random-priv-bins`` at reset values and ``random-priv-bins-sweep``); ``top-*-hist-sweep`` and ``private-hot-sweep-*`` for short periods
    * - R8
      - With lanes tied to bus positions, an unaligned 8-bit row of 256 pixels
        took 18 groups.
      - medium
      - csw_fetch realigns each row into groups of consecutive pixels. The
        specification states the extra beat of an unaligned row.
-     - COVER_R8
+     - ``top-*-hist-offsets`` (every byte offset, every pixel width); ``top-*-measure`` (``unaligned-8bit``); ``fetch-random-*`` (unit)
 
 Second review
 -------------
@@ -98,14 +98,14 @@ Second review
      - high
      - The next job's first read is issued only after every beat of the
        failed job's bursts has arrived.
-     - COVER_S1
+     - ``top-*-read-error`` (errors on the first, last and random beats with the next job queued); ``fetch-error-*`` (unit, 60 long jobs); the memory model flags any read of the next job issued early
    * - S2
      - Nothing bounded the completion records. With software slow to pop, a
        full completion queue would drop records of finished jobs.
      - high
      - Sixteen completion entries, one reserved at dispatch and released at
        pop. Dispatch waits when none is free.
-     - COVER_S2
+     - ``regs-dispatch-*`` and ``regs-done-*`` (unit: dispatch held with every completion entry taken); ``top-*-queue-overflow``
    * - S3
      - A full spectral job with 8-bit pixels has two groups per beat and 8
        cycles per group. Beats buffered in fetch when the last beat is
@@ -113,4 +113,4 @@ Second review
      - medium
      - csw_fetch accepts a new beat only when at most one complete group is
        waiting inside it.
-     - COVER_S3
+     - ``top-large-measure-spectral`` (N = 64, 8 pairs, 8-bit pixels); ``fetch-held-*`` (unit: groups left in fetch after the last beat)
