@@ -33,45 +33,45 @@ module csw_hist #(
     input  wire                            s_axil_rready,
 
     // MEMORY MASTER, READ
-    output wire [ `CSW_AXI_ID_WIDTH-1:0] m_axi_arid,
-    output wire [    `CSW_ADDR_WIDTH-1:0] m_axi_araddr,
-    output wire [                    7:0] m_axi_arlen,
-    output wire [                    2:0] m_axi_arsize,
-    output wire [                    1:0] m_axi_arburst,
-    output wire                           m_axi_arlock,
-    output wire [                    3:0] m_axi_arcache,
-    output wire [                    2:0] m_axi_arprot,
-    output wire [                    3:0] m_axi_arqos,
-    output wire                           m_axi_arvalid,
-    input  wire                           m_axi_arready,
-    input  wire [ `CSW_AXI_ID_WIDTH-1:0] m_axi_rid,
-    input  wire [     AXI_DATA_WIDTH-1:0] m_axi_rdata,
-    input  wire [                    1:0] m_axi_rresp,
-    input  wire                           m_axi_rlast,
-    input  wire                           m_axi_rvalid,
-    output wire                           m_axi_rready,
+    output wire [`CSW_AXI_ID_WIDTH-1:0] m_axi_arid,
+    output wire [  `CSW_ADDR_WIDTH-1:0] m_axi_araddr,
+    output wire [                  7:0] m_axi_arlen,
+    output wire [                  2:0] m_axi_arsize,
+    output wire [                  1:0] m_axi_arburst,
+    output wire                         m_axi_arlock,
+    output wire [                  3:0] m_axi_arcache,
+    output wire [                  2:0] m_axi_arprot,
+    output wire [                  3:0] m_axi_arqos,
+    output wire                         m_axi_arvalid,
+    input  wire                         m_axi_arready,
+    input  wire [`CSW_AXI_ID_WIDTH-1:0] m_axi_rid,
+    input  wire [   AXI_DATA_WIDTH-1:0] m_axi_rdata,
+    input  wire [                  1:0] m_axi_rresp,
+    input  wire                         m_axi_rlast,
+    input  wire                         m_axi_rvalid,
+    output wire                         m_axi_rready,
 
     // MEMORY MASTER, WRITE
-    output wire [ `CSW_AXI_ID_WIDTH-1:0] m_axi_awid,
-    output wire [    `CSW_ADDR_WIDTH-1:0] m_axi_awaddr,
-    output wire [                    7:0] m_axi_awlen,
-    output wire [                    2:0] m_axi_awsize,
-    output wire [                    1:0] m_axi_awburst,
-    output wire                           m_axi_awlock,
-    output wire [                    3:0] m_axi_awcache,
-    output wire [                    2:0] m_axi_awprot,
-    output wire [                    3:0] m_axi_awqos,
-    output wire                           m_axi_awvalid,
-    input  wire                           m_axi_awready,
-    output wire [     AXI_DATA_WIDTH-1:0] m_axi_wdata,
+    output wire [`CSW_AXI_ID_WIDTH-1:0] m_axi_awid,
+    output wire [  `CSW_ADDR_WIDTH-1:0] m_axi_awaddr,
+    output wire [                  7:0] m_axi_awlen,
+    output wire [                  2:0] m_axi_awsize,
+    output wire [                  1:0] m_axi_awburst,
+    output wire                         m_axi_awlock,
+    output wire [                  3:0] m_axi_awcache,
+    output wire [                  2:0] m_axi_awprot,
+    output wire [                  3:0] m_axi_awqos,
+    output wire                         m_axi_awvalid,
+    input  wire                         m_axi_awready,
+    output wire [   AXI_DATA_WIDTH-1:0] m_axi_wdata,
     output wire [ AXI_DATA_WIDTH/8-1:0] m_axi_wstrb,
-    output wire                           m_axi_wlast,
-    output wire                           m_axi_wvalid,
-    input  wire                           m_axi_wready,
-    input  wire [ `CSW_AXI_ID_WIDTH-1:0] m_axi_bid,
-    input  wire [                    1:0] m_axi_bresp,
-    input  wire                           m_axi_bvalid,
-    output wire                           m_axi_bready,
+    output wire                         m_axi_wlast,
+    output wire                         m_axi_wvalid,
+    input  wire                         m_axi_wready,
+    input  wire [`CSW_AXI_ID_WIDTH-1:0] m_axi_bid,
+    input  wire [                  1:0] m_axi_bresp,
+    input  wire                         m_axi_bvalid,
+    output wire                         m_axi_bready,
 
     output wire irq
 );
@@ -84,95 +84,95 @@ module csw_hist #(
   localparam WORDS_PER_BEAT = AXI_DATA_WIDTH / `CSW_WORD_WIDTH;
 
   // JOB CONTEXT
-  wire                                      job_push;
-  wire                                      job_empty;
-  wire                                      job_mode;
-  wire [                 `CSW_FORMAT_WIDTH-1:0] job_format;
-  wire                                      job_private;
-  wire [                   `CSW_ADDR_WIDTH-1:0] job_src_base;
-  wire [                 `CSW_STRIDE_WIDTH-1:0] job_src_stride;
-  wire [                    `CSW_DIM_WIDTH-1:0] job_width;
-  wire [                    `CSW_DIM_WIDTH-1:0] job_height;
-  wire [                   `CSW_ADDR_WIDTH-1:0] job_dst_base;
-  wire [                  `CSW_SHIFT_WIDTH-1:0] job_shift;
-  wire [                 `CSW_OFFSET_WIDTH-1:0] job_offset;
-  wire [                  `CSW_COUNT_WIDTH-1:0] job_bins;
-  wire [                  `CSW_COUNT_WIDTH-1:0] job_tiles_x;
-  wire [                  `CSW_COUNT_WIDTH-1:0] job_tiles_y;
-  wire [                    `CSW_DIM_WIDTH-1:0] job_tile_width;
-  wire [                    `CSW_DIM_WIDTH-1:0] job_tile_height;
-  wire [                  `CSW_PAIRS_WIDTH-1:0] job_pairs;
-  wire [`CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] job_k1;
-  wire [`CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] job_k2;
-  wire [                  `CSW_COUNT_WIDTH-1:0] job_value_bins;
-  wire [                  `CSW_SWEEP_WIDTH-1:0] job_sweep_period;
-  wire                                      fetch_job_ready;
-  wire                                      index_job_ready;
-  wire                                      private_job_ready;
-  wire                                      out_job_ready;
+  wire                                     job_push;
+  wire                                     job_empty;
+  wire                                     job_mode;
+  wire [            `CSW_FORMAT_WIDTH-1:0] job_format;
+  wire                                     job_private;
+  wire [              `CSW_ADDR_WIDTH-1:0] job_src_base;
+  wire [            `CSW_STRIDE_WIDTH-1:0] job_src_stride;
+  wire [               `CSW_DIM_WIDTH-1:0] job_width;
+  wire [               `CSW_DIM_WIDTH-1:0] job_height;
+  wire [              `CSW_ADDR_WIDTH-1:0] job_dst_base;
+  wire [             `CSW_SHIFT_WIDTH-1:0] job_shift;
+  wire [            `CSW_OFFSET_WIDTH-1:0] job_offset;
+  wire [             `CSW_COUNT_WIDTH-1:0] job_bins;
+  wire [             `CSW_COUNT_WIDTH-1:0] job_tiles_x;
+  wire [             `CSW_COUNT_WIDTH-1:0] job_tiles_y;
+  wire [               `CSW_DIM_WIDTH-1:0] job_tile_width;
+  wire [               `CSW_DIM_WIDTH-1:0] job_tile_height;
+  wire [             `CSW_PAIRS_WIDTH-1:0] job_pairs;
+  wire [  `CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] job_k1;
+  wire [  `CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] job_k2;
+  wire [             `CSW_COUNT_WIDTH-1:0] job_value_bins;
+  wire [             `CSW_SWEEP_WIDTH-1:0] job_sweep_period;
+  wire                                     fetch_job_ready;
+  wire                                     index_job_ready;
+  wire                                     private_job_ready;
+  wire                                     out_job_ready;
 
   // INIT, SET RELEASE AND RETIREMENT
-  wire                                      bins_init_done;
-  wire                                      private_init_done;
-  wire                                      set_release;
-  wire                                      set_release_id;
-  wire                                      retire_valid;
-  wire                                      retire_read_error;
-  wire                                      retire_write_error;
-  wire                                      retire_overflow;
+  wire                                     bins_init_done;
+  wire                                     private_init_done;
+  wire                                     set_release;
+  wire                                     set_release_id;
+  wire                                     retire_valid;
+  wire                                     retire_read_error;
+  wire                                     retire_write_error;
+  wire                                     retire_overflow;
 
   // PIXEL GROUPS
-  wire                                      grp_valid;
-  wire                                      grp_ready;
-  wire                                      grp_marker;
-  wire                                      grp_read_error;
-  wire [             LANES*`CSW_PIXEL_WIDTH-1:0] grp_pixels;
-  wire [                             LANES-1:0] grp_lane_valid;
-  wire [                    `CSW_DIM_WIDTH-1:0] grp_row;
-  wire [                    `CSW_DIM_WIDTH-1:0] grp_column;
+  wire                                     grp_valid;
+  wire                                     grp_ready;
+  wire                                     grp_marker;
+  wire                                     grp_read_error;
+  wire [       LANES*`CSW_PIXEL_WIDTH-1:0] grp_pixels;
+  wire [                        LANES-1:0] grp_lane_valid;
+  wire [               `CSW_DIM_WIDTH-1:0] grp_row;
+  wire [               `CSW_DIM_WIDTH-1:0] grp_column;
 
   // LANE UPDATES
-  wire                                      upd_valid;
-  wire                                      upd_ready;
-  wire                                      upd_marker;
-  wire                                      upd_read_error;
-  wire [                             LANES-1:0] upd_lane_valid;
-  wire [                           2*LANES-1:0] upd_side;
-  wire [             LANES*BIN_INDEX_WIDTH-1:0] upd_bin;
-  wire [            LANES*`CSW_WEIGHT_WIDTH-1:0] upd_weight;
+  wire                                     upd_valid;
+  wire                                     upd_ready;
+  wire                                     upd_marker;
+  wire                                     upd_read_error;
+  wire [                        LANES-1:0] upd_lane_valid;
+  wire [                      2*LANES-1:0] upd_side;
+  wire [        LANES*BIN_INDEX_WIDTH-1:0] upd_bin;
+  wire [      LANES*`CSW_WEIGHT_WIDTH-1:0] upd_weight;
 
   // ACCUMULATE UPDATES
-  wire                                      acc_valid;
-  wire                                      acc_ready;
-  wire                                      acc_marker;
-  wire                                      acc_read_error;
-  wire [                             LANES-1:0] acc_lane_valid;
-  wire [                           2*LANES-1:0] acc_side;
-  wire [             LANES*BIN_INDEX_WIDTH-1:0] acc_bin;
-  wire [                LANES*UPDATE_WIDTH-1:0] acc_weight;
+  wire                                     acc_valid;
+  wire                                     acc_ready;
+  wire                                     acc_marker;
+  wire                                     acc_read_error;
+  wire [                        LANES-1:0] acc_lane_valid;
+  wire [                      2*LANES-1:0] acc_side;
+  wire [        LANES*BIN_INDEX_WIDTH-1:0] acc_bin;
+  wire [           LANES*UPDATE_WIDTH-1:0] acc_weight;
 
   // BANK QUEUES
-  wire [                             BANKS-1:0] bank_valid;
-  wire [                             BANKS-1:0] bank_ready;
-  wire [                             BANKS-1:0] bank_marker;
-  wire [                             BANKS-1:0] bank_read_error;
-  wire [                             BANKS-1:0] bank_set;
-  wire [             BANKS*BANK_ADDR_WIDTH-1:0] bank_addr;
-  wire [                 BANKS*MERGE_WIDTH-1:0] bank_weight;
-  wire [                                   1:0] side_valid;
-  wire                                      side_set;
-  wire [                     2*MERGE_WIDTH-1:0] side_weight;
+  wire [                        BANKS-1:0] bank_valid;
+  wire [                        BANKS-1:0] bank_ready;
+  wire [                        BANKS-1:0] bank_marker;
+  wire [                        BANKS-1:0] bank_read_error;
+  wire [                        BANKS-1:0] bank_set;
+  wire [        BANKS*BANK_ADDR_WIDTH-1:0] bank_addr;
+  wire [            BANKS*MERGE_WIDTH-1:0] bank_weight;
+  wire [                              1:0] side_valid;
+  wire                                     side_set;
+  wire [                2*MERGE_WIDTH-1:0] side_weight;
 
   // SET STATE AND READOUT
-  wire [                                   1:0] set_drained;
-  wire [                                   1:0] set_overflow;
-  wire [                                   1:0] set_read_error;
-  wire                                      rd_valid;
-  wire                                      rd_set;
-  wire                                      rd_side;
-  wire [                   BIN_INDEX_WIDTH-1:0] rd_bin;
-  wire                                      rd_data_valid;
-  wire [   WORDS_PER_BEAT*`CSW_BIN_WIDTH-1:0] rd_data;
+  wire [                              1:0] set_drained;
+  wire [                              1:0] set_overflow;
+  wire [                              1:0] set_read_error;
+  wire                                     rd_valid;
+  wire                                     rd_set;
+  wire                                     rd_side;
+  wire [              BIN_INDEX_WIDTH-1:0] rd_bin;
+  wire                                     rd_data_valid;
+  wire [WORDS_PER_BEAT*`CSW_BIN_WIDTH-1:0] rd_data;
 
   // REGISTERS AND DISPATCH
   csw_regs #(

@@ -17,7 +17,7 @@ module csw_fifo #(
   localparam POINTER_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam COUNT_WIDTH = $clog2(DEPTH + 1);
 
-  reg  [        WIDTH-1:0] storage      [0:DEPTH-1];
+  reg  [        WIDTH-1:0] storage                              [0:DEPTH-1];
   reg  [POINTER_WIDTH-1:0] head_reg;
   reg  [POINTER_WIDTH-1:0] tail_reg;
   reg  [  COUNT_WIDTH-1:0] count_reg;

@@ -29,9 +29,9 @@ module csw_ram_1r1w #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [ROWS*COLUMNS*MACRO_WIDTH-1:0] tile_rdata;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [   COLUMNS*MACRO_WIDTH-1:0] padded_wdata;
-      wire [   COLUMNS*MACRO_WIDTH-1:0] padded_wmask;
-      reg  [                 WIDTH-1:0] rd_data_reg;
+      wire [     COLUMNS*MACRO_WIDTH-1:0] padded_wdata;
+      wire [     COLUMNS*MACRO_WIDTH-1:0] padded_wmask;
+      reg  [                   WIDTH-1:0] rd_data_reg;
 
       assign padded_wdata = {{(COLUMNS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_data};
       assign padded_wmask = {{(COLUMNS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_mask};
@@ -81,10 +81,10 @@ module csw_ram_1r1w #(
       assign rd_data = rd_data_reg;
     end else begin : g_flops
       // FLOP ARRAY
-      reg [WIDTH-1:0] storage    [0:DEPTH-1];
-      reg [WIDTH-1:0] read_reg;
-      reg [WIDTH-1:0] rd_data_reg;
-      integer bit_index;
+      reg     [WIDTH-1:0] storage     [0:DEPTH-1];
+      reg     [WIDTH-1:0] read_reg;
+      reg     [WIDTH-1:0] rd_data_reg;
+      integer             bit_index;
 
       always @(posedge clk) begin
         if (rd_en) begin
