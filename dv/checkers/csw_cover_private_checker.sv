@@ -29,9 +29,7 @@ module csw_cover_private_checker #(
     input wire [LANES-1:0] lane_crossed
 );
 
-  // Flushes are looked for up to one pipeline depth on each side of a crossing op.
-  localparam HISTORY = 2 * STAGES;
-  localparam OFFSETS = 2 * STAGES + 1;
+  localparam HISTORY = STAGES;
 
   // FLUSH KINDS
   localparam KIND_SWEEP = 0;
@@ -112,11 +110,13 @@ module csw_cover_private_checker #(
   end
 
   // THRESHOLD FLUSH AGAINST WORD FLUSHES
-  // A crossing leaves the lane STAGES cycles after its op issued. Offset d is the issue of a
-  // flush of the same word d cycles after that op (negative before it). At d = STAGES the
-  // word flush issues, and reads its word, in the cycle the threshold flush leaves.
-  logic [OFFSETS-1:0] race_sweep;
-  logic [OFFSETS-1:0] race_end;
+  // A crossing leaves the lane STAGES cycles after its op issued. Offset d counts the cycles
+  // from that op to the issue of a flush of its word, and at d = STAGES the word flush issues,
+  // and reads its word, in the cycle the threshold flush leaves. A flush ahead of the op
+  // cleared the word, so the op cannot cross, and the marker takes one cycle, so an end flush
+  // comes at d = 2 at the earliest.
+  logic [STAGES:1] race_sweep;
+  logic [STAGES:1] race_end;
 
   always_comb begin
     logic [WORD_INDEX_WIDTH-1:0] crossed_word;
@@ -127,13 +127,13 @@ module csw_cover_private_checker #(
       if (lane_crossed[lane]) begin
         crossed_word = word_history[STAGES][lane];
         if (issue_flush && flush_word == crossed_word) begin
-          race_sweep[OFFSETS-1] = race_sweep[OFFSETS-1] | issue_sweep_flush;
-          race_end[OFFSETS-1]   = race_end[OFFSETS-1] | issue_end_flush;
+          race_sweep[STAGES] = race_sweep[STAGES] | issue_sweep_flush;
+          race_end[STAGES]   = race_end[STAGES] | issue_end_flush;
         end
-        for (int age = 1; age <= HISTORY; age++) begin
+        for (int age = 1; age < STAGES; age++) begin
           if (flush_history[age] && flush_word_history[age] == crossed_word) begin
-            race_sweep[OFFSETS-1-age] = race_sweep[OFFSETS-1-age] | sweep_history[age];
-            race_end[OFFSETS-1-age]   = race_end[OFFSETS-1-age] | !sweep_history[age];
+            race_sweep[STAGES-age] = race_sweep[STAGES-age] | sweep_history[age];
+            race_end[STAGES-age]   = race_end[STAGES-age] | !sweep_history[age];
           end
         end
       end
@@ -160,10 +160,7 @@ module csw_cover_private_checker #(
       bins sweep = {KIND_SWEEP};
       bins end_flush = {KIND_END};
     }
-    offset_cp: coverpoint offset {
-      bins flush_earlier[] = {[-STAGES : -1]};
-      bins flush_later[] = {[0 : STAGES]};
-    }
+    offset_cp: coverpoint offset {bins offset[] = {[1 : STAGES]};}
     kind_offset_cross: cross kind_cp, offset_cp;
   endgroup
 
@@ -178,9 +175,9 @@ module csw_cover_private_checker #(
 
   // RACE EVENTS
   threshold_with_sweep_flush :
-  cover property (@(posedge clk) disable iff (!rst_n) race_sweep[OFFSETS-1]);
+  cover property (@(posedge clk) disable iff (!rst_n) race_sweep[STAGES]);
   threshold_at_end_flush_read :
-  cover property (@(posedge clk) disable iff (!rst_n) race_end[OFFSETS-1]);
+  cover property (@(posedge clk) disable iff (!rst_n) race_end[STAGES]);
   sweep_pass_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) sweep_dropped);
   sweep_takes_pixel_slot :
@@ -223,8 +220,8 @@ module csw_cover_private_checker #(
   // HIT COUNTS
   // Counted here as well because the simulator prints no covergroup report.
   int spacing_hits[3][1:STAGES];
-  int sweep_race_hits[OFFSETS];
-  int end_race_hits[OFFSETS];
+  int sweep_race_hits[1:STAGES];
+  int end_race_hits[1:STAGES];
   int crossings;
   int sweep_flushes;
   int end_flushes;
@@ -240,13 +237,13 @@ module csw_cover_private_checker #(
         end
         if (lane_crossed[lane]) crossings++;
       end
-      for (int offset = 0; offset < OFFSETS; offset++) begin
+      for (int offset = 1; offset <= STAGES; offset++) begin
         if (race_sweep[offset]) begin
-          race_cov.sample(KIND_SWEEP, offset - STAGES);
+          race_cov.sample(KIND_SWEEP, offset);
           sweep_race_hits[offset]++;
         end
         if (race_end[offset]) begin
-          race_cov.sample(KIND_END, offset - STAGES);
+          race_cov.sample(KIND_END, offset);
           end_race_hits[offset]++;
         end
       end
@@ -259,10 +256,10 @@ module csw_cover_private_checker #(
   end
 
   // REPORT
-  function automatic string offset_counts(input int hits[OFFSETS]);
+  function automatic string offset_counts(input int hits[1:STAGES]);
     string line = "";
-    for (int offset = 0; offset < OFFSETS; offset++) begin
-      line = {line, $sformatf(" %0d:%0d", offset - STAGES, hits[offset])};
+    for (int offset = 1; offset <= STAGES; offset++) begin
+      line = {line, $sformatf(" %0d:%0d", offset, hits[offset])};
     end
     return line;
   endfunction
