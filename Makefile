@@ -25,7 +25,7 @@ include $(wildcard dv/coverage/coverage.mk formal/formal.mk model/model.mk)
 all: lint test elab
 
 # Per-landing checks, as run by continuous integration
-ci: lint test elab
+ci: lint test elab coverage formal mutants
 
 # LINT
 LINT_WAIVERS := rtl/lint_waivers.vlt
