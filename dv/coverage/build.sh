@@ -45,6 +45,11 @@ for object in $RUNTIME_OBJECTS; do
   cp -p "$out/runtime/obj/$object.o" "$out/runtime/obj/$object.d" "$dir/"
   touch "$dir/$object.o"
 done
+# A testbench whose tasks inline into one initial block gives a single coroutine
+# of several megabytes, which takes gcc many minutes at -O1, so build it at -O0.
+if [ -n "$(find "$dir" -maxdepth 1 -name '*.cpp' -size +3M)" ]; then
+  OPT_FLAGS[0]=OPT_FAST=-O0
+fi
 if ! ${MAKE:-make} --no-print-directory -C "$dir" -f "V$top.mk" "${OPT_FLAGS[@]}" "V$top" >>"$log" 2>&1; then
   echo "FAIL build $label, see $log"
   grep -m 10 -E '%Error|error:' "$log" | sed 's/^/    /'

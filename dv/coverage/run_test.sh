@@ -26,7 +26,8 @@ if [ $status -eq 0 ] && grep -q '^CSW_TEST_RESULT PASS' "$log" && ! grep -q '^CS
 fi
 # Coverage of a failed run is not counted.
 rm -f "$data"
-reason=$(grep -m 1 -E '%Error|CSW_TEST_RESULT FAIL|error' "$log" | cut -c1-300)
+reason=$(grep -m 1 '%Error' "$log" || grep -m 1 -E 'CSW_TEST_RESULT FAIL|[Ee]rror' "$log")
+reason=$(echo "$reason" | cut -c1-300)
 [ $status -eq 124 ] && reason="time-out after ${COV_TIMEOUT:-900}s"
 echo "FAIL $name $seconds exit $status: $reason" >"$result"
 echo "FAIL $name (exit $status, log $log)"
