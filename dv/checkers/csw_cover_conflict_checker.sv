@@ -68,6 +68,7 @@ module csw_cover_conflict_checker #(
   always_comb begin : groups_of_beat
     int size;
 
+    size = 0;
     largest_group = 0;
     groups = 0;
     side_merged = 0;
@@ -110,10 +111,11 @@ module csw_cover_conflict_checker #(
   always_comb begin : held_lanes
     int bank;
 
+    bank = 0;
     hold_reason = HOLD_NONE;
     if (c_valid_reg && !c_marker_reg) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        bank = c_bank_reg[lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH];
+        bank = int'(c_bank_reg[lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH]);
         if (c_left[lane]) begin
           if (queue_free[bank*FREE_WIDTH+:FREE_WIDTH] == '0) begin
             hold_reason = HOLD_FULL;

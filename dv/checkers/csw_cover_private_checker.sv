@@ -121,6 +121,7 @@ module csw_cover_private_checker #(
   always_comb begin
     logic [WORD_INDEX_WIDTH-1:0] crossed_word;
 
+    crossed_word = '0;
     race_sweep = '0;
     race_end   = '0;
     for (int lane = 0; lane < LANES; lane++) begin
@@ -218,7 +219,9 @@ module csw_cover_private_checker #(
       (lane_crossed & ~pixel_history[STAGES]) == '0);
 
   // HIT COUNTS
-  // Counted here as well because the simulator prints no covergroup report.
+  // Counted here as well because the simulator prints no covergroup report. Several lanes
+  // can add to one count in a cycle, so the counts take blocking assignments.
+  /* verilator lint_off BLKSEQ */
   int spacing_hits[3][1:STAGES];
   int sweep_race_hits[1:STAGES];
   int end_race_hits[1:STAGES];
@@ -254,6 +257,7 @@ module csw_cover_private_checker #(
       taken_slots += int'(sweep_took_slot);
     end
   end
+  /* verilator lint_on BLKSEQ */
 
   // REPORT
   function automatic string offset_counts(input int hits[1:STAGES]);
