@@ -184,3 +184,109 @@ Running
 ``--assert`` and ``--coverage-user`` for the coverage target, and we have run
 a subset of the tests there. Further seeds can be tried by calling
 ``dv/scripts/run_sim.sh`` with the same arguments and another seed.
+
+Internal cover points
+---------------------
+
+Merges, bank conflicts and flush races are counted by two cover modules bound
+into the units, ``csw_cover_conflict_checker`` into csw_conflict and
+``csw_cover_private_checker`` into csw_private. They read the units' internal
+signals and hold covergroups sampled on the clock, with ``cover property``
+statements for the single events. The simulator prints no covergroup report,
+so each module also keeps its own counts and prints them at the end of
+simulation as ``CSW_COVER`` lines. Under Verilator the covergroups and cover
+properties land in the coverage database. The top-level tests pick both
+modules up with the other checkers. The unit tests compile only their own
+checker files, so the counts below come from unit runs with the cover files
+added to the file list.
+
+Conflict unit points:
+
+=========================  ===============================================================
+Point                      Definition
+=========================  ===============================================================
+largest group              lanes of the beat's largest group (1, 2, 3 to 4, 5 to 8, 9 to 16)
+distinct bins              groups in the beat, side classes included, same bins
+side lanes merged          side classes whose group holds two lanes or more (0, 1, 2)
+replay cycles              cycles a beat waits in the last stage (0, 1, 2 to 3, 4 or more)
+queue full                 some bank queue holds 8 entries
+lane held, ports           a lane is left over while its queue still had space
+lane held, full queue      a lane is left over while its queue had no space
+bank_ready low             a bank queue has an entry and ``bank_ready`` is low
+marker waiting             a marker sits in the last stage without room in every queue
+=========================  ===============================================================
+
+A beat is sampled when it leaves the compare stage. Marker beats and beats
+with no valid lane are not sampled.
+
+Private unit points. The spacing of an op is counted in cycles from the
+nearest older op of its lane on the same word, or from a word flush of that
+word, up to the pipeline depth of 5:
+
+=========================  ===============================================================
+Point                      Definition
+=========================  ===============================================================
+same bin                   the nearer op was on the same bin, spacing 1 to 5
+sibling bin                the nearer op was on the other bin of the word, spacing 1 to 5
+after flush                the nearer op was a word flush, spacing 1 to 5
+threshold vs sweep         a sweep flush of the word issues 1 to 5 cycles after an op that
+                           crosses the threshold
+threshold vs end flush     the same with an end flush
+sweep pass dropped         the end flush starts while a sweep pass has words left
+sweep takes a pixel slot   a sweep flush issues while a pixel beat waits
+=========================  ===============================================================
+
+At offset 5 the word flush issues, and reads its word, in the cycle the
+threshold flush leaves the lane. These are the two events named in the
+requirements, and each has a cover property. A flush ahead of the crossing
+op cannot race with it, because the op then adds a single weight to 0. An end
+flush cannot come at offset 1, because the marker takes a cycle.
+
+Results
+~~~~~~~
+
+We ran the private and conflict unit tests on both builds (32 runs) and the 24
+top-level tests on the large build, all with the cover modules, in the
+simulator. Every run passed. The points were hit as follows:
+
+==========================  ======================================================
+Point                       Hit by
+==========================  ======================================================
+largest group 1 to 4        every conflict unit test, most top-level tests
+largest group 5 to 16       conflict merge, replay and reset (large), hist-random,
+                            hist-tiles, hist-flat and 10 more top-level tests
+distinct bins, every bin    conflict merge, replay, reset (large), hist-random,
+                            hist-tiles, hist-full-bins
+side lanes merged, 1 and 2  conflict merge and replay, hist-random, hist-tiles
+replay cycles, every bin    conflict replay, reset and stress, hist-hazard, measure
+queue full                  conflict merge, replay, reset, stress, hist-full-bins,
+                            hist-hazard, hist-wrap, measure
+lane held, ports            the same tests
+lane held, full queue       conflict replay, reset, stress (unit only)
+bank_ready low              conflict merge, replay, reset (unit only)
+marker waiting              conflict replay, reset, stress (unit only)
+same and sibling bin, 1-5   private spacing, back-to-back, pipeline-full,
+                            hist-private, hist-hazard, hist-sweep
+after flush, 1-5            private flush-race, hot-sweep, back-to-back, hist-sweep
+threshold vs end flush      offset 2 only, private flush-race
+threshold vs sweep          never
+sweep pass dropped          private back-to-back, hot-sweep (small), hist-sweep
+sweep takes a pixel slot    private flush-race, hot-sweep, hist-sweep, hot-bin
+==========================  ======================================================
+
+The small build has 4 lanes, so its groups and distinct bins stop at 3 to 4.
+At top level the bins unit keeps ``bank_ready`` high and drains the queues,
+so a full queue never holds a lane back and a marker never waits there.
+
+No test crosses the threshold near a sweep flush of the same word. The flush
+race test uses sweep periods of 1, 3 and 5 cycles, and these flush the word
+long before its 64 precharge beats bring it near 2^22. A test that hits the
+point needs a period longer than the precharge (100 cycles, say), the
+precharge placed just after a sweep pass, and the crossing beat moved over the
+period one cycle at a time. The end flush offsets 3 to 5 need 1 to 3 lower
+dirty words, or idle cycles, between the crossing beat and the marker. The
+flush race test now puts the crossing beat just ahead of the marker on the
+lowest dirty word, which gives offset 2 only.
+
+The unit benches and the top-level bench also build in Verilator 5.052 with
+the cover modules (``--timing``, ``--assert``, ``--coverage-user``).
