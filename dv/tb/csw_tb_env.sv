@@ -670,20 +670,102 @@ package csw_tb_env_pkg;
       return job;
     endfunction
 
+    // Twenty jobs of every kind back to back, each record taken on its interrupt
     task test_mixed();
       csw_job jobs[$];
       int bad = $urandom_range(3, 16);
+      int kinds[string];
       for (int i = 0; i < 20; i++) begin
         csw_job job;
-        if (i % 3 == 1) job = random_spectral();
-        else job = random_histogram();
+        int format = (i % 2) ? 3 : 0;
+        case (i % 5)
+          0: job = histogram(format, $urandom_range(16, 240), $urandom_range(1, 12),
+                             $urandom_range(2, model.priv_bins), 1, 1, 1, 1, $urandom_range(0, 8),
+                             $urandom_range(0, 20));
+          1: job = random_spectral();
+          2: job = histogram(format, $urandom_range(16, 240), $urandom_range(1, 12),
+                             $urandom_range(model.priv_bins + 1, model.shared_bins), 1, 1, 1, 1,
+                             $urandom_range(0, 4), 0);
+          3: job = histogram(format, $urandom_range(40, 240), $urandom_range(4, 12), 16,
+                             $urandom_range(2, 4), $urandom_range(1, 3), $urandom_range(8, 40),
+                             $urandom_range(1, 3), $urandom_range(0, 8), 0);
+          default: job = random_histogram();
+        endcase
+        if (job.destination == 0) begin
+          job.stride = job.width * job.pixel_bytes() + $urandom_range(0, 8) * job.pixel_bytes();
+          place(job, $urandom_range(0, 15) * job.pixel_bytes());
+          fill_random(job);
+        end
         if (i == bad) begin
           job.width = 0;
           job.destination = 0;
         end
+        if (!model.descriptor_ok(job)) kinds["bad"]++;
+        else if (job.mode == 1) kinds["spectral"]++;
+        else if (job.tiles_x * job.tiles_y > 1) kinds["tiled"]++;
+        else if (model.uses_private(job)) kinds["private"]++;
+        else kinds["direct"]++;
+        kinds[(job.format == 0) ? "8-bit" : "16-bit"]++;
         jobs.push_back(job);
       end
-      run_jobs(jobs);
+      foreach (kinds[name]) $display("CSW_INFO mixed: %0d %s", kinds[name], name);
+      if (kinds.size() != 7 || kinds["bad"] != 1) csw_log::error("mixed jobs miss a kind");
+      run_jobs_on_irq(jobs);
+    endtask
+
+    // Push while there is room and pop every record when irq rises. Records that
+    // retire while an earlier one is still waiting share its interrupt.
+    task run_jobs_on_irq(csw_job jobs[$]);
+      int pushed = 0;
+      int popped = 0;
+      int shared = 0;
+      int falls_at_pop = -1;
+      int rises_before = axi.irq_rises;
+      longint quiet_since = axi.cycle;
+      registers.write_okay(REG_IRQ_ENABLE, 1);
+      irq_enable = 1;
+      while (popped < jobs.size()) begin
+        bit [31:0] status;
+        if (axil_vif.irq) begin
+          read_status(status);
+          if (status[20:16] == 0) csw_log::error($sformatf("irq high with no record, STATUS %h", status));
+          for (int i = 0; i < status[20:16]; i++) begin
+            if (axi.irq_falls == falls_at_pop) shared++;
+            pop_record();
+            falls_at_pop = axi.irq_falls;
+            popped++;
+          end
+          // irq follows DONE_COUNT a cycle late
+          repeat (2) @(posedge axil_vif.clk);
+          quiet_since = axi.cycle;
+          continue;
+        end
+        if (pushed < jobs.size() && pushed - popped < outstanding_limit) begin
+          read_status(status);
+          if (!status[2]) begin
+            push(jobs[pushed]);
+            pushed++;
+            quiet_since = axi.cycle;
+            continue;
+          end
+        end
+        if (axi.cycle - quiet_since > stall_limit) begin
+          csw_log::error($sformatf("no interrupt for %0d cycles, %0d of %0d jobs done",
+                                   stall_limit, popped, jobs.size()));
+          break;
+        end
+        @(posedge axil_vif.clk);
+      end
+      repeat (4) @(posedge axil_vif.clk);
+      $display("CSW_INFO %0d records, %0d interrupts, %0d records shared an interrupt", popped,
+               axi.irq_rises - rises_before, shared);
+      if (axi.irq_rises - rises_before != popped - shared) begin
+        csw_log::error($sformatf("%0d interrupts for %0d records of which %0d shared one",
+                                 axi.irq_rises - rises_before, popped, shared));
+      end
+      if (axil_vif.irq) csw_log::error("irq high with every record popped");
+      registers.write_okay(REG_IRQ_ENABLE, 0);
+      irq_enable = 0;
     endtask
 
     task test_bad_descriptors();

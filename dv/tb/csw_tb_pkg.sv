@@ -105,9 +105,10 @@ package csw_tb_pkg;
       vif.bready <= 0;
     endtask
 
-    task read(int address, output bit [31:0] data, output bit [1:0] response);
+    task read(int address, output bit [31:0] data, output bit [1:0] response,
+              input bit immediate = 0);
       bit done = 0;
-      @(posedge vif.clk);
+      if (!immediate) @(posedge vif.clk);
       vif.araddr <= address[11:0];
       vif.arprot <= $urandom();
       vif.arvalid <= 1;
@@ -457,6 +458,8 @@ package csw_tb_pkg;
     longint irq_rise_cycle = -1;
     longint reset_release_cycle = 0;
     bit irq_last = 0;
+    int irq_rises = 0;
+    int irq_falls = 0;
 
     function new(virtual csw_axi_if vif, csw_memory memory, csw_scoreboard scoreboard,
                  int bus_bytes);
@@ -583,7 +586,11 @@ package csw_tb_pkg;
           if (vif.wvalid && w_side_beat == 0 && w_side_bursts + 1 > aw_handshakes + vif.awvalid) begin
             csw_log::error("write data ahead of its burst address");
           end
-          if (irq_now && !irq_last) irq_rise_cycle = cycle;
+          if (irq_now && !irq_last) begin
+            irq_rise_cycle = cycle;
+            irq_rises++;
+          end
+          if (!irq_now && irq_last) irq_falls++;
         end
         irq_last = irq_now;
         was_in_reset = reset_now;

@@ -122,6 +122,46 @@ module tb;
     reset_seen <= !rst_n;
   end
 
+  // PORT EVENTS
+  // Cycle stamps of handshakes and irq edges, for the reset and race tests
+  longint write_done_cycle = -1;
+  logic [11:0] write_done_address = 0;
+  longint b_cycle = -1;
+  longint wlast_cycle = -1;
+  longint first_read_cycle = -1;
+  longint rready_stalls = 0;
+  longint irq_edges[$];
+  logic [11:0] aw_address = 0;
+  bit aw_seen = 0;
+  bit w_seen = 0;
+  logic irq_previous = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      aw_seen = 0;
+      w_seen = 0;
+      first_read_cycle = -1;
+    end else begin
+      if (axil.awvalid && axil.awready) begin
+        aw_seen = 1;
+        aw_address = axil.awaddr;
+      end
+      if (axil.wvalid && axil.wready) w_seen = 1;
+      if (aw_seen && w_seen) begin
+        write_done_cycle = cycles;
+        write_done_address = aw_address;
+        aw_seen = 0;
+        w_seen = 0;
+      end
+      if (axi.bvalid && axi.bready) b_cycle = cycles;
+      if (axi.wvalid && axi.wready && axi.wlast) wlast_cycle = cycles;
+      if (axi.arvalid && first_read_cycle < 0) first_read_cycle = cycles;
+      if (axi.rvalid && !axi.rready) rready_stalls++;
+      if (axil.irq !== irq_previous) irq_edges.push_back(cycles);
+    end
+    irq_previous = axil.irq;
+  end
+
   csw_env env;
   string test_name;
 
@@ -203,6 +243,242 @@ module tb;
     env.run_jobs(fresh);
   endtask
 
+  // RESET IN EACH PHASE
+
+  // Reset, offering a register write and read from its second cycle on
+  task automatic reset_offered(int length);
+    @(posedge clk);
+    rst_n <= 0;
+    @(posedge clk);
+    axil.awaddr <= REG_IRQ_ENABLE;
+    axil.wdata <= 32'h3;
+    axil.wstrb <= 4'hF;
+    axil.awvalid <= 1;
+    axil.wvalid <= 1;
+    axil.bready <= 1;
+    axil.araddr <= REG_ID;
+    axil.arvalid <= 1;
+    axil.rready <= 1;
+    repeat (length) @(posedge clk);
+    env.scoreboard.forget_all();
+    env.registers.idle();
+    rst_n <= 1;
+  endtask
+
+  function automatic csw_job full_bins_job();
+    csw_job job = env.histogram(3, 256, 4, env.model.shared_bins, 1, 1, 1, 1,
+                                SMALL ? 6 : 4, 0);
+    env.place(job, 0);
+    env.fill_random(job);
+    return job;
+  endfunction
+
+  function automatic csw_job private_job(int format);
+    csw_job job = env.histogram(format, 256, 24, env.model.priv_bins, 1, 1, 1, 1,
+                                (format == 0) ? (SMALL ? 2 : 0) : (SMALL ? 6 : 4), 0);
+    env.place(job, 0);
+    env.fill_random(job);
+    return job;
+  endfunction
+
+  task automatic wait_record(int limit);
+    bit [31:0] status;
+    int polls = 0;
+    do begin
+      env.read_status(status);
+      polls++;
+    end while (status[20:16] == 0 && polls < limit);
+    if (status[20:16] == 0) csw_log::error($sformatf("no record after %0d polls, STATUS %h", polls, status));
+  endtask
+
+  // Called in the cycle rst_n is released: a register write and read in the
+  // first cycle, a push with a good descriptor, INIT_DONE, then exact jobs
+  task automatic after_reset();
+    csw_job first;
+    csw_job fresh[$];
+    bit [31:0] status;
+    bit [31:0] value;
+    bit [1:0] write_response;
+    bit [1:0] read_response;
+    longint release_cycle = cycles + 1;
+    longint started;
+    longint last_clear = -1;
+    first = env.random_histogram();
+    env.registers.random_order = 0;
+    fork
+      env.registers.write('h100, first.register_value('h100), 4'hF, write_response, 1);
+      env.registers.read(REG_STATUS, status, read_response, 1);
+    join
+    env.registers.random_order = 1;
+    if (write_response != RESP_OKAY || read_response != RESP_OKAY) begin
+      csw_log::error($sformatf("first-cycle write and read answered %0d and %0d", write_response,
+                               read_response));
+    end
+    if ((status & 32'h011F_1F06) != 0) csw_log::error($sformatf("STATUS %h right after reset", status));
+    env.push(first);
+
+    // INIT_DONE at most 300 cycles after release, and no read before it
+    do begin
+      started = cycles;
+      env.read_status(status);
+      if (!status[0]) last_clear = started;
+    end while (!status[0] && cycles - release_cycle < 400);
+    $display("CSW_INFO INIT_DONE clear at cycle %0d after reset, set by %0d", last_clear - release_cycle,
+             started - release_cycle);
+    if (!status[0] || last_clear - release_cycle > 300) begin
+      csw_log::error($sformatf("INIT_DONE still clear %0d cycles after reset", last_clear - release_cycle));
+    end
+    if (first_read_cycle >= 0 && first_read_cycle < last_clear) begin
+      csw_log::error($sformatf("read issued %0d cycles after reset, before INIT_DONE",
+                               first_read_cycle - release_cycle));
+    end
+
+    // Nothing written during reset was kept
+    env.registers.read_okay(REG_IRQ_ENABLE, value);
+    if (value != 0) csw_log::error($sformatf("IRQ_ENABLE %h after reset", value));
+    env.registers.read_okay(REG_ERROR, value);
+    if (value != 0) csw_log::error($sformatf("ERROR %h after reset", value));
+    env.registers.read_okay(REG_SWEEP_PERIOD, value);
+    if (value != 0) csw_log::error($sformatf("SWEEP_PERIOD %h after reset", value));
+
+    wait_record(2000);
+    env.pop_record();
+    fresh.push_back(full_bins_job());
+    fresh.push_back(private_job(0));
+    fresh.push_back(env.random_spectral());
+    for (int i = 0; i < 3; i++) fresh.push_back(env.random_histogram());
+    env.run_jobs(fresh);
+  endtask
+
+  task automatic test_reset_reads();
+    for (int round = 0; round < 3; round++) begin
+      csw_job job = env.histogram(0, 2048, 48, env.model.shared_bins, 1, 1, 1, 1, 0, 0);
+      longint stalls_before;
+      int wanted = $urandom_range(100, 2000);
+      int waited = 0;
+      env.axi.set_random(1);
+      env.axi.read_gap_percent = 0;
+      env.axi.read_latency_max = 40;
+      env.place(job, 0);
+      env.fill_random(job);
+      env.push(job);
+      stalls_before = rready_stalls;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!(rready_stalls - stalls_before > wanted && axi.rvalid && !axi.rready) && waited < 400000);
+      $display("CSW_INFO reset with rready low, %0d stall cycles, %0d read bursts outstanding",
+               rready_stalls - stalls_before, env.axi.pending_reads.size() + env.axi.r_active);
+      if (!(axi.rvalid && !axi.rready)) csw_log::error("no rready backpressure at reset");
+      if (env.axi.pending_reads.size() + env.axi.r_active == 0) csw_log::error("no reads in flight at reset");
+      reset_offered(4);
+      env.axi.set_random(1);
+      after_reset();
+    end
+  endtask
+
+  // Direct jobs over every shared bin, with a slow write channel behind them
+  task automatic test_reset_replay();
+    for (int round = 0; round < 3; round++) begin
+      csw_job jobs[3];
+      longint beats_before = env.axi.beats_accepted;
+      longint threshold;
+      int waited = 0;
+      env.axi.set_random(1);
+      env.axi.aw_ready_percent = 10;
+      env.axi.w_ready_percent = 10;
+      foreach (jobs[i]) begin
+        jobs[i] = env.histogram(3, 512, 16, env.model.shared_bins, 1, 1, 1, 1, SMALL ? 6 : 4, 0);
+        env.place(jobs[i], 0);
+        env.fill_random(jobs[i]);
+        env.push(jobs[i]);
+      end
+      threshold = env.model.read_beat_count(jobs[0]) +
+          $urandom_range(1, env.model.read_beat_count(jobs[1]) - 1);
+      while (env.axi.beats_accepted - beats_before < threshold && waited < 400000) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("CSW_INFO reset after %0d pixel beats, %0d write bursts waiting, %0d rready stalls",
+               env.axi.beats_accepted - beats_before, env.axi.pending_writes.size(), rready_stalls);
+      if (env.axi.beats_accepted - beats_before < threshold) csw_log::error("second direct job never reached");
+      reset_offered(4);
+      env.axi.set_random(1);
+      after_reset();
+    end
+  endtask
+
+  // Reset shortly after the last pixel beat of a private job
+  task automatic test_reset_flush();
+    for (int round = 0; round < 4; round++) begin
+      csw_job job = private_job((round % 2) ? 0 : 2);
+      longint beats_before = env.axi.beats_accepted;
+      int beats = env.model.read_beat_count(job);
+      int delay = $urandom_range(0, 24);
+      int waited = 0;
+      env.axi.set_random(1);
+      env.push(job);
+      while (env.axi.beats_accepted - beats_before < beats && waited < 400000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (delay) @(posedge clk);
+      $display("CSW_INFO reset %0d cycles after the last of %0d pixel beats, %0d write bursts seen",
+               delay, env.axi.beats_accepted - beats_before, env.axi.job_bursts_seen.exists(job.index) ?
+               env.axi.job_bursts_seen[job.index] : 0);
+      if (env.axi.beats_accepted - beats_before < beats) csw_log::error("private job never read to its end");
+      reset_offered(4);
+      after_reset();
+    end
+  endtask
+
+  // Reset during readout with awready or wready held low
+  task automatic test_reset_readout();
+    for (int round = 0; round < 3; round++) begin
+      csw_job job = full_bins_job();
+      int waited = 0;
+      int hold = $urandom_range(5, 200);
+      env.axi.set_random(1);
+      env.axi.aw_ready_percent = (round == 1) ? 50 : 0;
+      env.axi.w_ready_percent = 0;
+      env.push(job);
+      while (!(axi.awvalid || axi.wvalid) && waited < 400000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (hold) @(posedge clk);
+      $display("CSW_INFO reset %0d cycles into a stalled readout, awvalid %0d wvalid %0d", hold,
+               axi.awvalid, axi.wvalid);
+      if (!(axi.awvalid || axi.wvalid)) csw_log::error("readout never started");
+      reset_offered(4);
+      env.axi.set_random(1);
+      after_reset();
+    end
+  endtask
+
+  // A second reset while the bins are being cleared after the first
+  task automatic test_reset_init();
+    for (int round = 0; round < 3; round++) begin
+      csw_job job = full_bins_job();
+      int hold = $urandom_range(4, 100);
+      longint release_cycle;
+      bit [31:0] status;
+      bit [1:0] response;
+      env.axi.set_random(1);
+      env.push(job);
+      env.push(private_job(2));
+      repeat ($urandom_range(200, 2000)) @(posedge clk);
+      reset_offered(4);
+      release_cycle = cycles + 1;
+      env.registers.read(REG_STATUS, status, response, 1);
+      if (status[0]) csw_log::error("INIT_DONE set right after reset");
+      while (cycles + 1 - release_cycle < hold) @(posedge clk);
+      $display("CSW_INFO second reset %0d cycles after the first", cycles + 1 - release_cycle);
+      reset_offered(4);
+      after_reset();
+    end
+  endtask
+
   initial begin
     static bit small_build = SMALL;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hist-random";
@@ -246,6 +522,11 @@ module tb;
       "measure-spectral": env.test_measure_spectral();
       "model-spectral": env.test_model_spectral();
       "reset": test_reset();
+      "reset-reads": test_reset_reads();
+      "reset-replay": test_reset_replay();
+      "reset-flush": test_reset_flush();
+      "reset-readout": test_reset_readout();
+      "reset-init": test_reset_init();
       default: csw_log::error($sformatf("unknown test %s", test_name));
     endcase
     if (test_name != "queue-overflow" && test_name != "model-spectral") env.check_idle();
