@@ -51,7 +51,7 @@ net with a large fan-out looks slower than it will be after layout.
 Unit results
 ------------
 
-Measured on the RTL as of commit ``c6d760f``. Slack in ps at the slow corner.
+Measured on the RTL as of commit ``8181e19``. Slack in ps at the slow corner.
 
 ===============  =====  ===========  =======  ======  =================================================
 Unit             Build  Worst slack  Cells    Macros  Measured by
@@ -62,7 +62,7 @@ csw_fetch        large  775.7        7,121    0       ``make synth SYNTH_UNITS=c
 csw_fetch        small  833.4        4,049    0       ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=small``
 csw_index        large  1,139.0      28,580   0       ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=large``
 csw_index        small  1,193.8      10,923   0       ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=small``
-csw_private      large  not built    --       --      ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=large``
+csw_private      large  817.2        43,283   16      ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=large``
 csw_private      small  848.7        33,341   0       ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=small``
 csw_conflict     large  1,044.2      78,316   0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=large``
 csw_conflict     small  1,150.8      16,661   0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=small``
@@ -82,11 +82,6 @@ csw_regs (both builds)
   behind a RAM wrapper or be written so that no single array exceeds the
   limit (for example split into two arrays of fields).
 
-csw_private (large)
-  Synthesis stops because the output FIFO (``u_out``, a ``csw_fifo``) holds
-  5,520 bits in one array, over the 4,096-bit limit. Its depth or width
-  should be cut, or the FIFO split into two of narrower entries.
-
 csw_out (large)
   24 endpoints fail, all in the combine step. The worst is the high partial
   product of the 29x19 multiply (``u_combine.y_reg`` to
@@ -104,8 +99,41 @@ csw_out (large)
 Whole design
 ------------
 
-``make synth`` does not finish yet, because csw_regs and csw_private (large
-build) stop on the memory limit above. The figures go here once both build.
+Both builds synthesize whole, and both miss the clock in synthesis. Slack in
+ps at the slow corner, before any buffering by the layout.
+
+======  ===========  ==============  =======  ======  =================================
+Build   Worst slack  Total negative  Cells    Macros  Measured by
+======  ===========  ==============  =======  ======  =================================
+large   -162.2       -8,904.7        216,199  80      ``make synth SYNTH_BUILDS=large``
+small   -48.2        -217.1          107,704  16      ``make synth SYNTH_BUILDS=small``
+======  ===========  ==============  =======  ======  =================================
+
+The 80 macros of the large build are 64 for the shared bins and 16 for the
+private bins. The descriptor queue of csw_regs passes the memory limit in the whole
+design but not in the unit alone, where synthesis stops (see above).
+
+Failing paths of the large build (more than 200 endpoints):
+
+* The bank accumulate in csw_bins (``add_near_hit_reg`` to
+  ``write_value_reg``, most of the failing endpoints, in banks 3, 6, 7 and
+  15). The forward of the value just written back into the adder is a
+  one-cycle loop of a three-way select, a 49-bit add and the overflow clamp.
+  The unit alone passes with over a nanosecond to spare, so the loop is
+  sensitive to how synthesis sizes it. The clamp should leave the loop (the
+  unclamped sum and an overflow flag forwarded, the clamp applied on the
+  write side), or the add split into two halves with a carry select.
+* The combine step of csw_out, the same paths as in the unit (products from
+  ``y_reg`` and the 50-bit sums of the half sums), with the same fix.
+
+Failing paths of the small build (11 endpoints):
+
+* ``m_axi_awready`` to ``u_out.u_write.walk_addr_reg`` (-48.2 ps). The
+  40-bit next burst address is added after the handshake. It should be
+  computed ahead from registered state, so that ``awready`` only selects it.
+* ``u_out.u_combine.fresh_reg`` to ``spectrum_reg`` (-18.9 ps), the
+  spectrum accumulate, which should get its operands registered one stage
+  earlier.
 
 Layout
 ------
@@ -150,5 +178,4 @@ are to keep the power grid and other routes off the pin edges (routing
 blockages or a macro grid that stops short of them) and to place the
 register files with their pin edges facing open channels.
 
-csw_regs and the large csw_private were not laid out, because neither
-synthesizes yet.
+csw_regs and the large csw_private were not laid out.
