@@ -105,6 +105,9 @@ module tb;
   always @(posedge clk) begin
     if (cycles > max_cycles) begin
       $display("CSW_ERROR watchdog: %0d cycles", cycles);
+      $display("CSW_INFO slave awvalid %0d awready %0d wvalid %0d wready %0d bvalid %0d arvalid %0d arready %0d rvalid %0d",
+               axil.awvalid, axil.awready, axil.wvalid, axil.wready, axil.bvalid, axil.arvalid,
+               axil.arready, axil.rvalid);
       $display("CSW_TEST_RESULT FAIL");
       $fatal(1, "watchdog expired");
     end
@@ -479,6 +482,294 @@ module tb;
     end
   endtask
 
+  // RACES AT THE REGISTER SLAVE
+  // The retirement cycle is not visible at the ports, so each try places an
+  // access at a varied distance from the job's last write response, and the
+  // irq waveform shows on which side of the retirement it landed. A try that
+  // shows a pulse of k cycles places the retirement k cycles after the access,
+  // which gives the distance at which the two meet.
+
+  function automatic csw_job small_job(bit write_error);
+    csw_job job = env.histogram(1, 16, 2, 4, 1, 1, 1, 1, 6, 0);
+    env.place(job, 0);
+    env.fill_random(job);
+    job.write_error = write_error;
+    return job;
+  endfunction
+
+  task automatic wait_write_last(longint last_seen);
+    int waited = 0;
+    while (wlast_cycle == last_seen && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (wlast_cycle == last_seen) csw_log::error("job wrote nothing");
+  endtask
+
+  // Edges since the access: none is held, fall then rise is a pulse, a fall alone is cleared
+  function automatic int irq_outcome(output int width);
+    width = 0;
+    if (irq_edges.size() == 0) return 0;
+    if (irq_edges.size() == 2) begin
+      width = int'(irq_edges[1] - irq_edges[0]);
+      return 1;
+    end
+    if (irq_edges.size() == 1) return 2;
+    return 3;
+  endfunction
+
+  // Distance at which access and retirement meet, from the pulse tries
+  function automatic int meeting_distance(int distances[$], int outcomes[$], int widths[$]);
+    int votes[int];
+    int best = -1000;
+    foreach (outcomes[i]) if (outcomes[i] == 1) votes[distances[i] + widths[i]]++;
+    foreach (votes[d]) if (best == -1000 || votes[d] > votes[best]) best = d;
+    if (votes.size() > 1) begin
+      foreach (votes[d]) $display("CSW_INFO meeting distance %0d from %0d pulses", d, votes[d]);
+      csw_log::error("pulse tries disagree on where the access meets the retirement");
+    end
+    return best;
+  endfunction
+
+  // W1C of ERROR.WRITE around the retirement of a job whose record sets it again
+  task automatic test_race_w1c();
+    int distances[$];
+    int outcomes[$];
+    int widths[$];
+    int meet;
+    int met = 0;
+    bit [31:0] value;
+    env.axi.set_random(1);
+    env.axi.aw_ready_percent = 100;
+    env.axi.w_ready_percent = 100;
+    env.axi.write_latency_min = 20;
+    env.axi.write_latency_max = 20;
+    env.push(small_job(1));
+    wait_record(2000);
+    env.pop_record();
+    env.registers.write_okay(REG_IRQ_ENABLE, 2);
+    env.irq_enable = 2;
+    for (int attempt = 0; attempt < 120; attempt++) begin
+      csw_job job = small_job(1);
+      longint last_seen = wlast_cycle;
+      int width;
+      int outcome;
+      // The bit must be set before each try
+      env.registers.read_okay(REG_ERROR, value);
+      if (!value[3]) begin
+        env.push(small_job(1));
+        wait_record(2000);
+        env.pop_record();
+        last_seen = wlast_cycle;
+      end
+      env.push(job);
+      wait_write_last(last_seen);
+      repeat ($urandom_range(12, 30)) @(posedge clk);
+      irq_edges.delete();
+      env.registers.write_okay(REG_ERROR, 32'h8);
+      distances.push_back(int'(write_done_cycle - b_cycle));
+      wait_record(2000);
+      repeat (8) @(posedge clk);
+      env.registers.read_okay(REG_ERROR, value);
+      outcome = irq_outcome(width);
+      // A response still due at the W1C leaves b_cycle at the previous job
+      if (b_cycle < write_done_cycle - 200) outcome = 3;
+      distances[$] = int'(write_done_cycle - b_cycle);
+      outcomes.push_back(outcome);
+      widths.push_back(width);
+      if (outcome == 3) csw_log::error($sformatf("irq edges %p after a W1C", irq_edges));
+      if (value[3] != (outcome != 2)) begin
+        csw_log::error($sformatf("ERROR %h after a W1C whose irq showed outcome %0d", value, outcome));
+      end
+      env.pop_record();
+    end
+    meet = meeting_distance(distances, outcomes, widths);
+    foreach (outcomes[i]) begin
+      if (distances[i] == meet) met++;
+      if (outcomes[i] == 2 && distances[i] <= meet) begin
+        csw_log::error($sformatf("W1C %0d cycles after the response, in or before the retirement, cleared the bit",
+                                 distances[i]));
+      end
+      if (outcomes[i] == 0 && distances[i] != meet) begin
+        csw_log::error($sformatf("bit held through a W1C %0d cycles after the response, meeting at %0d",
+                                 distances[i], meet));
+      end
+    end
+    $display("CSW_INFO W1C race: meeting distance %0d, met %0d of %0d tries", meet, met,
+             outcomes.size());
+    if (met == 0) csw_log::error("no W1C landed in the retirement cycle");
+    env.registers.write_okay(REG_IRQ_ENABLE, 0);
+    env.irq_enable = 0;
+    env.registers.write_okay(REG_ERROR, 32'h1F);
+    env.scoreboard.error_base = env.scoreboard.retired;
+  endtask
+
+  // DONE_POP around the retirement of the job behind the visible record
+  task automatic test_race_pop();
+    int distances[$];
+    int outcomes[$];
+    int widths[$];
+    int meet;
+    int met = 0;
+    bit [31:0] status;
+    bit [31:0] record;
+    env.axi.set_random(1);
+    env.axi.aw_ready_percent = 100;
+    env.axi.w_ready_percent = 100;
+    env.axi.write_latency_min = 20;
+    env.axi.write_latency_max = 20;
+    env.registers.write_okay(REG_IRQ_ENABLE, 1);
+    env.irq_enable = 1;
+    env.push(small_job(0));
+    wait_record(2000);
+    env.registers.read_okay(REG_DONE_HEAD, record);
+    env.scoreboard.check_record(record);
+    for (int attempt = 0; attempt < 120; attempt++) begin
+      csw_job job = small_job(0);
+      longint last_seen = wlast_cycle;
+      int width;
+      int outcome;
+      env.push(job);
+      wait_write_last(last_seen);
+      repeat ($urandom_range(12, 30)) @(posedge clk);
+      irq_edges.delete();
+      env.registers.write_okay(REG_DONE_POP, 1);
+      repeat (60) @(posedge clk);
+      env.read_status(status);
+      outcome = irq_outcome(width);
+      if (b_cycle < write_done_cycle - 200) outcome = 3;
+      distances.push_back(int'(write_done_cycle - b_cycle));
+      outcomes.push_back(outcome);
+      widths.push_back(width);
+      if (outcome == 2 || outcome == 3) csw_log::error($sformatf("irq edges %p after a pop", irq_edges));
+      if (status[20:16] != 1) begin
+        csw_log::error($sformatf("STATUS %h after a pop %0d cycles after the response, expected one record",
+                                 status, distances[$]));
+      end
+      env.registers.read_okay(REG_DONE_HEAD, record);
+      env.scoreboard.check_record(record);
+    end
+    env.registers.write_okay(REG_DONE_POP, 1);
+    meet = meeting_distance(distances, outcomes, widths);
+    foreach (outcomes[i]) begin
+      if (distances[i] == meet) met++;
+      if (outcomes[i] == 0 && distances[i] < meet) begin
+        csw_log::error($sformatf("no irq pulse for a pop %0d cycles after the response, meeting at %0d",
+                                 distances[i], meet));
+      end
+    end
+    $display("CSW_INFO pop race: meeting distance %0d, met %0d of %0d tries", meet, met,
+             outcomes.size());
+    if (met == 0) csw_log::error("no pop landed in the retirement cycle");
+    env.registers.write_okay(REG_IRQ_ENABLE, 0);
+    env.irq_enable = 0;
+  endtask
+
+  // A push near the first dispatch after reset, behind one queued descriptor
+  // or a full queue. Dispatch waits for INIT_DONE, so the push can be placed
+  // to the cycle. The empty head job retires at once and marks the dispatch
+  // on irq.
+  task automatic test_race_push();
+    int distances[$];
+    int fulls[$];
+    int dropped[$];
+    int reference = -1;
+    int last_dropped = -1000;
+    int first_kept = 1000;
+    int met = 0;
+    for (int attempt = 0; attempt < 90; attempt++) begin
+      bit full;
+      int offset;
+      int queued;
+      longint release_cycle;
+      longint target;
+      csw_job race_job = small_job(0);
+      csw_job empty;
+      bit [31:0] status;
+      bit [31:0] error_bits;
+      bit [1:0] response;
+      int polls = 0;
+      int distance;
+      full = attempt % 2;
+      offset = -40 + (attempt / 2) % 44;
+      queued = full ? 16 : 1;
+      reset_offered(4);
+      release_cycle = cycles + 1;
+      env.registers.random_order = 0;
+      env.registers.write(REG_IRQ_ENABLE, 1, 4'hF, response, 1);
+      env.irq_enable = 1;
+      irq_edges.delete();
+
+      // Empty descriptors ahead, with the race job staged except for its size
+      for (int address = 'h100; address <= 'h128; address += 4) begin
+        if (address != 'h110) env.registers.write_okay(address, race_job.register_value(address));
+      end
+      for (int i = 0; i < queued; i++) begin
+        empty = new();
+        empty.tag = race_job.tag;
+        empty.mode = race_job.mode;
+        empty.width = 0;
+        env.scoreboard.add_job(empty);
+        env.registers.write_okay(REG_DESC_PUSH, 1);
+      end
+      env.registers.write_okay('h110, race_job.register_value('h110));
+      env.scoreboard.add_job(race_job);
+      if (attempt > 0) begin
+        target = release_cycle + reference + offset - 2;
+        while (longint'(cycles) < target) @(posedge clk);
+        env.registers.write_okay(REG_DESC_PUSH, 1);
+      end
+      env.registers.random_order = 1;
+      while (polls < 400) begin
+        env.read_status(status);
+        polls++;
+        if (!status[1] && status[12:8] == 0 && status[20:16] >= queued) break;
+      end
+      if (irq_edges.size() == 0) begin
+        csw_log::error("no irq after the first dispatch");
+        continue;
+      end
+      if (attempt == 0) begin
+        reference = int'(irq_edges[0] - release_cycle);
+        $display("CSW_INFO first irq %0d cycles after reset", reference);
+        continue;
+      end
+      distance = int'(write_done_cycle - irq_edges[0]);
+      if (write_done_cycle - release_cycle < 200 && reference > 200) begin
+        // The staging writes ran past the target cycle
+        continue;
+      end
+      env.registers.read_okay(REG_ERROR, error_bits);
+      distances.push_back(distance);
+      fulls.push_back(full);
+      dropped.push_back(error_bits[0]);
+      if (!full && error_bits[0]) csw_log::error($sformatf("push %0d cycles from the first irq dropped behind one descriptor", distance));
+      // Sixteen unpopped records hold every completion entry
+      if (status[20:16] != ((queued + !error_bits[0] > 16) ? 16 : queued + !error_bits[0])) begin
+        csw_log::error($sformatf("%0d records for %0d queued and a push that was %s", status[20:16],
+                                 queued, error_bits[0] ? "dropped" : "kept"));
+      end
+      if (full && error_bits[0] && distance > last_dropped) last_dropped = distance;
+      if (full && !error_bits[0] && distance < first_kept) first_kept = distance;
+      for (int i = 0; i < status[20:16]; i++) env.pop_record();
+      if (queued + !error_bits[0] > 16) begin
+        wait_record(2000);
+        env.pop_record();
+      end
+    end
+    foreach (distances[i]) if (!fulls[i] && distances[i] == last_dropped) met++;
+    $display("CSW_INFO full queue: pushes dropped up to %0d cycles from the first irq, kept from %0d",
+             last_dropped, first_kept);
+    $display("CSW_INFO %0d pushes behind one descriptor in the dispatch cycle", met);
+    if (last_dropped >= first_kept) csw_log::error("full-queue pushes dropped after one was kept");
+    if (last_dropped + 1 != first_kept) csw_log::error("the dispatch cycle was not found by the full-queue pushes");
+    if (met == 0) csw_log::error("no push met a dispatch");
+    // The last try's error bits are those of its records
+    env.scoreboard.forget_all();
+    reset_offered(4);
+    after_reset();
+  endtask
+
   initial begin
     static bit small_build = SMALL;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "hist-random";
@@ -527,6 +818,9 @@ module tb;
       "reset-flush": test_reset_flush();
       "reset-readout": test_reset_readout();
       "reset-init": test_reset_init();
+      "race-w1c": test_race_w1c();
+      "race-pop": test_race_pop();
+      "race-push": test_race_push();
       default: csw_log::error($sformatf("unknown test %s", test_name));
     endcase
     if (test_name != "queue-overflow" && test_name != "model-spectral") env.check_idle();
