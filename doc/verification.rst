@@ -109,8 +109,10 @@ Test                   What it checks
                        bit exact against the model and within the bound of the
                        fft2 value
 ``spectral-maximum``   16-bit maximum blocks, N = 4, 6, 62 and 64
-``mixed``              20 mixed histogram and spectral jobs with one bad
-                       descriptor, in order, one record each
+``mixed``              20 jobs back to back (private, direct and tiled
+                       histograms, spectral, 8- and 16-bit pixels, one bad
+                       descriptor), in order, one record each, every record
+                       popped on its interrupt
 ``bad-descriptors``    each descriptor check on its own, each followed by a good
                        job
 ``read-error``         SLVERR on the first, the last or a random beat of a
@@ -123,11 +125,62 @@ Test                   What it checks
 ``reset``              reset with reads in flight, a push in the first cycle after
                        reset, fresh jobs, then a reset with writes in flight and
                        fresh jobs again
+``reset-reads``        reset with reads outstanding while ``rready`` is low
+``reset-replay``       reset while direct jobs over every shared bin are read
+                       behind a slow write channel
+``reset-flush``        reset 0 to 24 cycles after the last pixel beat of a
+                       ``PRIV_BINS`` private job
+``reset-readout``      reset during readout with ``awready`` or ``wready`` held low
+``reset-init``         a second reset 4 to 100 cycles after the first, while the
+                       bins are cleared
+``race-w1c``           W1C of ``ERROR.WRITE`` around the retirement that sets it
+                       again
+``race-pop``           ``DONE_POP`` around the retirement of the next record
+``race-push``          a push around the first dispatch after reset, behind one
+                       descriptor and behind a full queue
+``mixed-random-init``  ``mixed`` with every state bit of the design starting random
+``reset-random-init``  ``reset`` with every state bit of the design starting random
 ``measure``            the throughput figures below and the 256-bin job's latency
 ``measure-spectral``   the latency of a full spectral job, apart so that a miss
                        is reported on its own
 ``model-spectral``     the model alone against every case file's fft2 values
 =====================  ==========================================================
+
+Reset in each phase
+-------------------
+
+Each ``reset-*`` test resets the block three or four times in its phase.
+From the second cycle of reset the testbench offers a write of 3 to
+``IRQ_ENABLE`` and a read, and the monitors require every ``ready`` and
+``valid`` output to stay low. In the first cycle after reset a register write
+and a read are offered together, and the descriptor of a good job is then
+written and pushed. ``INIT_DONE`` must be set within 300 cycles, no pixel read
+may be issued before it, and ``IRQ_ENABLE``, ``ERROR`` and ``SWEEP_PERIOD``
+must read 0. The pushed job and six fresh ones (a direct job over every shared
+bin, a private job, a spectral job and three random histograms) must then give
+exact results, so bins left dirty by the reset are caught.
+
+Races
+-----
+
+The cycle in which a job retires or is dispatched is not visible at the ports,
+so each race test places the access at many distances from an event that is.
+
+* ``race-w1c`` and ``race-pop`` run small jobs with a fixed 20-cycle write
+  response latency and place the W1C or the pop 12 to 30 cycles after the job's
+  last write beat. With ``IRQ_ENABLE`` set to the bit under test, the irq
+  waveform shows where the access landed. A low pulse of k cycles means the
+  retirement came k cycles after the access, which gives the distance from the
+  write response at which the two meet. All pulses must agree on it. At that
+  distance the W1C must leave the bit set, and the pop must leave exactly the
+  new record at ``DONE_HEAD``. The test fails if no try met that distance.
+* ``race-push`` stages the race job after reset behind one empty descriptor,
+  or behind 16 so that the queue is full, and pushes it at one of 44
+  consecutive cycles before the first irq. Dispatch waits for ``INIT_DONE``,
+  so the push lands to the cycle. Behind a full queue the pushes must be
+  dropped up to one cycle and kept from the next, and that cycle is taken as
+  the dispatch. Behind one descriptor every push must be kept. The test fails
+  if the boundary is not found or no push behind one descriptor met it.
 
 Measurements
 ------------
@@ -180,7 +233,8 @@ Running
 -------
 
 ``make test`` runs every test above on both builds with seed 1 (large) and 2
-(small). The testbench also builds in Verilator 5.052 with ``--timing``,
+(small). The two ``random-init`` tests pass the simulator's random initial
+state option from ``tools/tools.mk`` with the same seed. The testbench also builds in Verilator 5.052 with ``--timing``,
 ``--assert`` and ``--coverage-user`` for the coverage target, and we have run
 a subset of the tests there. Further seeds can be tried by calling
 ``dv/scripts/run_sim.sh`` with the same arguments and another seed.
@@ -249,34 +303,42 @@ We ran the private and conflict unit tests on both builds (32 runs) and the 24
 top-level tests on the large build, all with the cover modules, in the
 simulator. Every run passed. The points were hit as follows:
 
-==========================  ======================================================
-Point                       Hit by
-==========================  ======================================================
-largest group 1 to 4        every conflict unit test, most top-level tests
-largest group 5 to 16       conflict merge, replay and reset (large), hist-random,
-                            hist-tiles, hist-flat and 10 more top-level tests
-distinct bins, every bin    conflict merge, replay, reset (large), hist-random,
-                            hist-tiles, hist-full-bins
-side lanes merged, 1 and 2  conflict merge and replay, hist-random, hist-tiles
-replay cycles, every bin    conflict replay, reset and stress, hist-hazard, measure
-queue full                  conflict merge, replay, reset, stress, hist-full-bins,
-                            hist-hazard, hist-wrap, measure
-lane held, ports            the same tests
-lane held, full queue       conflict replay, reset, stress (unit only)
-bank_ready low              conflict merge, replay, reset (unit only)
-marker waiting              conflict replay, reset, stress (unit only)
-same and sibling bin, 1-5   private spacing, back-to-back, pipeline-full,
-                            hist-private, hist-hazard, hist-sweep
-after flush, 1-5            private flush-race, hot-sweep, back-to-back, hist-sweep
-threshold vs end flush      offset 2 only, private flush-race
-threshold vs sweep          never
-sweep pass dropped          private back-to-back, hot-sweep (small), hist-sweep
-sweep takes a pixel slot    private flush-race, hot-sweep, hist-sweep, hot-bin
-==========================  ======================================================
+===========================  =================================================
+Point                        Hit by
+===========================  =================================================
+largest group, every bin     conflict merge, replay and reset (large),
+                             hist-random, hist-tiles, hist-private, 8 more
+distinct bins, every bin     conflict merge, replay and reset (large),
+                             hist-random, hist-tiles, hist-offsets, 5 more
+side lanes merged, 1 and 2   conflict merge, replay and reset, hist-random,
+                             hist-tiles, read-error, write-stall, 2 more
+replay cycles, every bin     conflict replay, reset, stress (small),
+                             throughput (large), hist-hazard, measure
+queue full                   conflict merge, replay, reset, stress,
+                             hist-full-bins, hist-hazard, hist-wrap, measure
+lane held, ports             conflict merge, replay, reset, stress,
+                             hist-full-bins, hist-hazard, hist-random, measure
+lane held, full queue        conflict merge, replay, reset, stress
+bank_ready low               conflict merge, replay, reset
+marker waiting               conflict replay, reset, stress
+same bin, spacing 1 to 5     private spacing, random, hot-sweep, throughput,
+                             hist-private, hist-hazard, hist-sweep, hist-flat
+sibling bin, spacing 1 to 5  private spacing, back-to-back, pipeline-full,
+                             hist-private, hist-hazard, spectral-random
+after flush, spacing 1 to 5  private flush-race, hot-sweep, random, hist-sweep
+threshold vs end flush       offset 2 only, private flush-race
+threshold vs sweep           never
+sweep pass dropped           private back-to-back, model-flush-then-sibling,
+                             hist-sweep
+sweep takes a pixel slot     private flush-race, hot-sweep, back-to-back,
+                             hist-sweep, hot-bin, measure
+===========================  =================================================
 
 The small build has 4 lanes, so its groups and distinct bins stop at 3 to 4.
-At top level the bins unit keeps ``bank_ready`` high and drains the queues,
-so a full queue never holds a lane back and a marker never waits there.
+In the top-level tests ``bank_ready`` was never low with an entry waiting, no
+lane was held by a full queue and no marker waited for room. Those three
+points are hit in the conflict unit tests only, whose bank side drops
+``bank_ready`` at random.
 
 No test crosses the threshold near a sweep flush of the same word. The flush
 race test uses sweep periods of 1, 3 and 5 cycles, and these flush the word
