@@ -152,6 +152,7 @@ module csw_regs #(
   localparam DESC_K1 = DESC_TILE_HEIGHT + `CSW_DIM_WIDTH;
   localparam DESC_K2 = DESC_K1 + PAIRS_K_WIDTH;
   localparam DESC_ENTRY_WIDTH = DESC_K2 + PAIRS_K_WIDTH;
+  localparam QUEUE_PAIRS_WIDTH = DESC_ENTRY_WIDTH - DESC_K1;
 
   // Write the bytes of a word whose strobe is set.
   function [DATA_WIDTH-1:0] merge_bytes;
@@ -450,7 +451,10 @@ module csw_regs #(
   // DESCRIPTOR QUEUE
   // The entry under check stays in the queue until it is dispatched, so
   // DESC_COUNT and the full test include it.
-  reg  [ DESC_ENTRY_WIDTH-1:0] queue_storage                                [0:QUEUE_DEPTH-1];
+  // The queue is held as two arrays, the scalar fields and the pair fields,
+  // because synthesis keeps an array in flops only up to 4,096 bits.
+  reg  [          DESC_K1-1:0] queue_fields_storage                         [0:QUEUE_DEPTH-1];
+  reg  [QUEUE_PAIRS_WIDTH-1:0] queue_pairs_storage                          [0:QUEUE_DEPTH-1];
   reg  [QUEUE_INDEX_WIDTH-1:0] queue_head_reg;
   reg  [QUEUE_INDEX_WIDTH-1:0] queue_tail_reg;
   reg  [QUEUE_COUNT_WIDTH-1:0] queue_count_reg;
@@ -511,7 +515,8 @@ module csw_regs #(
 
   always @(posedge clk) begin
     if (push_accept) begin
-      queue_storage[queue_tail_reg] <= push_entry;
+      queue_fields_storage[queue_tail_reg] <= push_entry[DESC_K1-1:0];
+      queue_pairs_storage[queue_tail_reg]  <= push_entry[DESC_ENTRY_WIDTH-1:DESC_K1];
     end
   end
 
@@ -539,7 +544,7 @@ module csw_regs #(
 
   always @(posedge clk) begin
     if (candidate_load) begin
-      candidate_reg <= queue_storage[queue_head_reg];
+      candidate_reg <= {queue_pairs_storage[queue_head_reg], queue_fields_storage[queue_head_reg]};
     end
   end
 

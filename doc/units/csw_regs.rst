@@ -56,7 +56,9 @@ A push copies the shadow registers (337 bits) into the queue. The head
 entry is copied into a candidate register, checked, and drives the
 ``job_*`` wires until it is dispatched. It stays in the queue until then,
 so ``DESC_COUNT`` counts it and the queue never holds more than 16
-descriptors. Cycle numbers below count from a dispatch cycle, with a second
+descriptors. The queue is held as two arrays in flops, the scalar fields
+(241 bits an entry) and the pairs (96 bits), because synthesis refuses an
+array in flops above 4,096 bits. Cycle numbers below count from a dispatch cycle, with a second
 descriptor already queued.
 
 =====  ==========  ==============================================================
