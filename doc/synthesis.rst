@@ -51,13 +51,13 @@ net with a large fan-out looks slower than it will be after layout.
 Unit results
 ------------
 
-Measured on the RTL as of commit ``8181e19``. Slack in ps at the slow corner.
+Measured on the RTL as of commit ``8181e19``, and csw_regs as of ``b69a28c``. Slack in ps at the slow corner.
 
 ===============  =====  ===========  =======  ======  =================================================
 Unit             Build  Worst slack  Cells    Macros  Measured by
 ===============  =====  ===========  =======  ======  =================================================
-csw_regs         large  not built    --       --      ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=large``
-csw_regs         small  not built    --       --      ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=small``
+csw_regs         large  835.7        23,871   0       ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=large``
+csw_regs         small  851.5        24,372   0       ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=small``
 csw_fetch        large  775.7        7,121    0       ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=large``
 csw_fetch        small  833.4        4,049    0       ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=small``
 csw_index        large  1,139.0      28,580   0       ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=large``
@@ -74,13 +74,6 @@ csw_out          small  1,170.8      16,427   0       ``make synth SYNTH_UNITS=c
 
 Failing paths
 -------------
-
-csw_regs (both builds)
-  Synthesis stops because the descriptor queue (``queue_storage``, 16 entries
-  of 337 bits, 5,392 bits) is inferred as a memory over the 4,096-bit limit
-  that the flow sets for arrays left in flops. The queue should either go
-  behind a RAM wrapper or be written so that no single array exceeds the
-  limit (for example split into two arrays of fields).
 
 csw_out (large)
   24 endpoints fail, all in the combine step. The worst is the high partial
@@ -99,7 +92,8 @@ csw_out (large)
 Whole design
 ------------
 
-Both builds synthesize whole, and both miss the clock in synthesis. Slack in
+Both builds synthesize whole (RTL as of commit ``b69a28c``), and both miss
+the clock in synthesis. Slack in
 ps at the slow corner, before any buffering by the layout.
 
 ======  ===========  ==============  =======  ======  =================================
@@ -110,8 +104,7 @@ small   -48.2        -217.1          107,704  16      ``make synth SYNTH_BUILDS=
 ======  ===========  ==============  =======  ======  =================================
 
 The 80 macros of the large build are 64 for the shared bins and 16 for the
-private bins. The descriptor queue of csw_regs passes the memory limit in the whole
-design but not in the unit alone, where synthesis stops (see above).
+private bins.
 
 Failing paths of the large build (more than 200 endpoints):
 
@@ -178,4 +171,4 @@ are to keep the power grid and other routes off the pin edges (routing
 blockages or a macro grid that stops short of them) and to place the
 register files with their pin edges facing open channels.
 
-csw_regs and the large csw_private were not laid out.
+csw_regs and the large csw_private were not laid out yet.

@@ -58,8 +58,8 @@ entry is copied into a candidate register, checked, and drives the
 so ``DESC_COUNT`` counts it and the queue never holds more than 16
 descriptors. The queue is held as two arrays in flops, the scalar fields
 (241 bits an entry) and the pairs (96 bits), because synthesis refuses an
-array in flops above 4,096 bits. Cycle numbers below count from a dispatch cycle, with a second
-descriptor already queued.
+array in flops above 4,096 bits. Cycle numbers below count from a dispatch
+cycle, with a second descriptor already queued.
 
 =====  ==========  ==============================================================
 Cycle  Stage       Work
