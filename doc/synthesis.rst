@@ -93,8 +93,8 @@ Whole design
 ------------
 
 Both builds synthesize whole (RTL as of commit ``b69a28c``), and both miss
-the clock in synthesis. Slack in
-ps at the slow corner, before any buffering by the layout.
+the clock in synthesis. Slack is in ps at the slow corner, before any
+buffering by the layout.
 
 ======  ===========  ==============  =======  ======  =================================
 Build   Worst slack  Total negative  Cells    Macros  Measured by
@@ -106,7 +106,7 @@ small   -48.2        -217.1          107,704  16      ``make synth SYNTH_BUILDS=
 The 80 macros of the large build are 64 for the shared bins and 16 for the
 private bins.
 
-Failing paths of the large build (more than 200 endpoints):
+Failing paths of the large build (all 200 endpoints that the report lists):
 
 * The bank accumulate in csw_bins (``add_near_hit_reg`` to
   ``write_value_reg``, most of the failing endpoints, in banks 3, 6, 7 and
