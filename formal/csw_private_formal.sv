@@ -89,6 +89,16 @@ module csw_private_formal #(
       .acc_weight(acc_weight)
   );
 
+  // FAILURES SEEN IN SIMULATION
+  // The simulator counts failed properties here so that the testbench can judge the run.
+  integer failures = 0;
+
+`ifdef FORMAL
+`define CSW_FORMAL_FAIL
+`else
+`define CSW_FORMAL_FAIL else begin failures = failures + 1; $error("%m failed"); end
+`endif
+
   // RESET
   // The proof starts in reset, and reset may come back at any cycle.
   reg started_reg = 1'b0;
@@ -165,9 +175,9 @@ module csw_private_formal #(
 
   wire job_legal = !job_push || (job_ready && job_sweep_period < 4);
 
-  assume_upd_stable : assume property (@(posedge clk) !rst_n || upd_stable);
-  assume_lanes : assume property (@(posedge clk) lanes_legal);
-  assume_job : assume property (@(posedge clk) job_legal);
+  assume_upd_stable : assume property (@(posedge clk) !rst_n || upd_stable) `CSW_FORMAL_FAIL;
+  assume_lanes : assume property (@(posedge clk) lanes_legal) `CSW_FORMAL_FAIL;
+  assume_job : assume property (@(posedge clk) job_legal) `CSW_FORMAL_FAIL;
 
   // GHOST ACCOUNTS
   // Weights that entered and left, per private bin and per side bin.
@@ -414,22 +424,22 @@ module csw_private_formal #(
       dut.stage_valid_reg[2] + dut.stage_valid_reg[3] + dut.stage_valid_reg[4];
 
 `ifdef CSW_FORMAL_HELD
-  assert_conserved : assert property (@(posedge clk) !checking || !init_done || conserved);
+  assert_conserved : assert property (@(posedge clk) !checking || !init_done || conserved) `CSW_FORMAL_FAIL;
 `endif
 
   // every lane value left through the output is one counted on entry
   assert_marker_empty : assert property (@(posedge clk)
-      !checking || !acc_valid || !acc_marker || acc_lane_valid == {LANES{1'b0}});
+      !checking || !acc_valid || !acc_marker || acc_lane_valid == {LANES{1'b0}}) `CSW_FORMAL_FAIL;
 
   // supporting invariants
   assert_init_quiet : assert property (@(posedge clk) !checking || init_done ||
-      (balanced && dut.stage_valid_reg == 0 && dut.g_out[0].g_lead.u_out.count_reg == 0 && (&lane_init_ok)));
-  assert_range : assert property (@(posedge clk) !checking || !init_done || (&lane_range_ok));
+      (balanced && dut.stage_valid_reg == 0 && dut.g_out[0].g_lead.u_out.count_reg == 0 && (&lane_init_ok))) `CSW_FORMAL_FAIL;
+  assert_range : assert property (@(posedge clk) !checking || !init_done || (&lane_range_ok)) `CSW_FORMAL_FAIL;
   assert_fifo_pointers : assert property (@(posedge clk) !checking ||
       (dut.g_out[0].g_lead.u_out.count_reg <= OUT_DEPTH &&
-       (out_used == dut.g_out[0].g_lead.u_out.count_reg[OUT_POINTER_WIDTH-1:0])));
+       (out_used == dut.g_out[0].g_lead.u_out.count_reg[OUT_POINTER_WIDTH-1:0]))) `CSW_FORMAL_FAIL;
   assert_credits : assert property (@(posedge clk) !checking ||
-      (dut.g_out[0].g_lead.u_out.count_reg + stages_busy <= OUT_DEPTH));
+      (dut.g_out[0].g_lead.u_out.count_reg + stages_busy <= OUT_DEPTH)) `CSW_FORMAL_FAIL;
 
   // FLUSH RACE
   // A pixel op one stage ahead of a word flush on the same word has its sum
@@ -444,9 +454,9 @@ module csw_private_formal #(
           dut.g_lane[lane].u_lane.current_high : dut.g_lane[lane].u_lane.current_low;
 
       assert_race_older : assert property (@(posedge clk) !checking || !race_older ||
-          older_read == dut.g_lane[lane].u_lane.value3_reg);
+          older_read == dut.g_lane[lane].u_lane.value3_reg) `CSW_FORMAL_FAIL;
       assert_race_younger : assert property (@(posedge clk) !checking || !race_younger ||
-          dut.g_lane[lane].u_lane.current == {VALUE_WIDTH{1'b0}});
+          dut.g_lane[lane].u_lane.current == {VALUE_WIDTH{1'b0}}) `CSW_FORMAL_FAIL;
     end
   endgenerate
 
@@ -492,9 +502,10 @@ module csw_private_formal #(
 
   wire watched_leaves = watch_armed_reg && acc_marker_fire && markers_out_reg == watch_index_reg;
 
-  assert_job_complete : assert property (@(posedge clk) !checking || !watched_leaves || watch_done);
-  assert_marker_order : assert property (@(posedge clk) !checking ||
-      (markers_in_reg - markers_out_reg) <= OUT_DEPTH);
+  assert_job_complete : assert property (@(posedge clk) !checking || !watched_leaves || watch_done) `CSW_FORMAL_FAIL;
+  wire [MARKER_COUNT_WIDTH-1:0] markers_inside = markers_in_reg - markers_out_reg;
+
+  assert_marker_order : assert property (@(posedge clk) !checking || markers_inside <= OUT_DEPTH) `CSW_FORMAL_FAIL;
 
   // PROGRESS
   // With the output always ready, a waiting marker leaves within the bound.
@@ -510,6 +521,6 @@ module csw_private_formal #(
     end
   end
 
-  assert_progress : assert property (@(posedge clk) !checking || wait_reg < PROGRESS_BOUND);
+  assert_progress : assert property (@(posedge clk) !checking || wait_reg < PROGRESS_BOUND) `CSW_FORMAL_FAIL;
 
 endmodule

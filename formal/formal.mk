@@ -2,9 +2,9 @@
 # when SymbiYosys reports PASS; a failure, an error or a time-out fails the target.
 
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_RUNS := csw_private.job
-# Outside the target: the per-cycle account did not finish within its time-out.
-FORMAL_EXTRA_RUNS := csw_private.held
+FORMAL_RUNS := csw_private.job csw_conflict.order csw_conflict.account
+# Outside the target: runs that did not finish within their time-out.
+FORMAL_EXTRA_RUNS := csw_private.held csw_conflict.prove
 
 .PHONY: formal formal-extra formal-%
 
@@ -35,3 +35,31 @@ formal-%:
 	  grep -m 5 -E 'Assert failed|summary:|ERROR|TIMEOUT' $(FORMAL_DIR)/$*.log | sed 's/^/    /'; \
 	  exit 1; \
 	fi
+
+# SIMULATION OF THE HARNESSES
+# Each harness runs in the simulator on random legal inputs, with the same properties.
+FORMAL_SIM_SEED := 21
+FORMAL_SIM_CONFLICT := +incdir+rtl/include rtl/common/csw_skid.v rtl/csw_conflict_tree.v \
+  rtl/csw_conflict_queue.v rtl/csw_conflict.v formal/csw_conflict_formal.sv formal/csw_conflict_sim_tb.sv
+FORMAL_SIM_PRIVATE := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v \
+  rtl/csw_private_tree.v rtl/csw_private_lane.v rtl/csw_private.v formal/csw_private_formal.sv \
+  formal/csw_private_sim_tb.sv +define+CSW_FORMAL_HELD
+FORMAL_SIM_TESTS := formal-sim-private formal-sim-conflict
+
+TESTS += $(FORMAL_SIM_TESTS)
+
+.PHONY: formal-sim
+
+formal-sim:
+	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(FORMAL_SIM_TESTS))
+	@status=0; \
+	for name in $(FORMAL_SIM_TESTS); do \
+	  grep -q '^PASS' $(LOG_DIR)/$$name.result 2>/dev/null || status=1; \
+	done; \
+	exit $$status
+
+test-formal-sim-conflict:
+	@dv/scripts/run_sim.sh formal-sim-conflict $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_CONFLICT)
+
+test-formal-sim-private:
+	@dv/scripts/run_sim.sh formal-sim-private $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_PRIVATE)
