@@ -350,5 +350,11 @@ dirty words, or idle cycles, between the crossing beat and the marker. The
 flush race test now puts the crossing beat just ahead of the marker on the
 lowest dirty word, which gives offset 2 only.
 
-The unit benches and the top-level bench also build in Verilator 5.052 with
-the cover modules (``--timing``, ``--assert``, ``--coverage-user``).
+Both cover modules pass Verilator 5.052 lint with ``--timing``, ``--assert``
+and ``--coverage-user``. The conflict unit bench built with them and ran the
+replay scenario to a pass, and its covergroups and cover properties reached
+the coverage database with the same kind of counts as above. The top-level
+bench built with them as well, but its hist-sweep run stopped at an assertion
+of the bins checker (``assert_release_clears``) before the end of simulation,
+so it left no counts. That run and the private unit bench under Verilator are
+still open.
