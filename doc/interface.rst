@@ -294,7 +294,9 @@ Completion
 ~~~~~~~~~~
 
 Jobs retire in dispatch order. A job retires when the write response of its
-last burst has arrived. An empty job retires right after the job ahead of it.
+last burst has arrived. An empty job passes through the pipeline as a marker
+only, and retires once that marker has reached the end of it and the job
+ahead of it has retired, which is some 30 cycles after its dispatch.
 At retirement the job's record becomes visible at ``DONE_HEAD`` behind all
 older records, ``DONE_COUNT`` goes up by one, and each error bit of the record
 sets the same bit of ``ERROR``.
@@ -351,9 +353,11 @@ Reset
 -----
 
 The block has one clock and one reset. ``rst_n`` is synchronous and active
-low. While it is low every ``ready`` and ``valid`` output is low, no transfer
-is accepted, and every queued descriptor, job in flight, completion record,
-register and error bit is lost. AXI transactions outstanding when reset
+low, sampled at the rising edge of ``clk``. From the first edge that samples
+it low until it is sampled high again, every ``ready`` and ``valid`` output
+is low and no transfer is accepted. Outputs may still show their old values
+in the cycle before that first edge. Every queued descriptor, job in flight,
+completion record, register and error bit is lost. AXI transactions outstanding when reset
 asserts are abandoned, because the interconnect is reset with the block.
 
 In the first cycle after ``rst_n`` rises the register slave accepts accesses
