@@ -351,10 +351,11 @@ flush race test now puts the crossing beat just ahead of the marker on the
 lowest dirty word, which gives offset 2 only.
 
 Both cover modules pass Verilator 5.052 lint with ``--timing``, ``--assert``
-and ``--coverage-user``. The conflict unit bench built with them and ran the
-replay scenario to a pass, and its covergroups and cover properties reached
-the coverage database with the same kind of counts as above. The top-level
-bench built with them as well, but its hist-sweep run stopped at an assertion
-of the bins checker (``assert_release_clears``) before the end of simulation,
-so it left no counts. That run and the private unit bench under Verilator are
-still open.
+and ``--coverage-user``. The conflict unit bench (replay scenario) and the
+private unit bench (spacing, flush-race and hot-sweep) built with them and
+passed, and their covergroups and cover properties reached the coverage
+database. The private race counts matched the ones above. The top-level bench
+built with them as well, but its hist-sweep run stopped at an assertion of
+the bins checker (``assert_release_clears``) before the end of simulation, so
+it left no counts. We have not yet rebuilt it without the cover modules to
+see whether that failure depends on them.
