@@ -39,6 +39,8 @@ module csw_bins_bank #(
   localparam SUM_WIDTH = BIN_WIDTH + 1;
   localparam [BIN_WIDTH-1:0] BIN_MAX = {1'b0, {(BIN_WIDTH - 1) {1'b1}}};
   localparam [BIN_WIDTH-1:0] BIN_MIN = {1'b1, {(BIN_WIDTH - 1) {1'b0}}};
+  localparam LOW_WIDTH = BIN_WIDTH / 2;
+  localparam HIGH_WIDTH = SUM_WIDTH - LOW_WIDTH;
 
   // STAGE 1, RAM READ
   reg                     read_valid_reg;
@@ -73,8 +75,9 @@ module csw_bins_bank #(
   reg                     write_error_reg;
   reg                     write_set_reg;
   reg  [  ADDR_WIDTH-1:0] write_addr_reg;
-  reg  [   BIN_WIDTH-1:0] write_value_reg;
+  reg  [   BIN_WIDTH-1:0] write_sum_reg;  // unclamped
   reg                     write_clamp_reg;
+  reg                     write_negative_reg;
 
   // LAST WRITE
   reg                     last_valid_reg;
@@ -137,7 +140,7 @@ module csw_bins_bank #(
 
     last_set_reg      <= write_set_reg;
     last_addr_reg     <= write_addr_reg;
-    last_value_reg    <= write_value_reg;
+    last_value_reg    <= write_value;
   end
 
   // FORWARDING SELECT
@@ -163,20 +166,42 @@ module csw_bins_bank #(
   end
 
   always @(posedge clk) begin
-    add_far_value_reg <= middle_hit ? write_value_reg : last_value_reg;
+    add_far_value_reg <= middle_hit ? write_value : last_value_reg;
   end
 
-  // ADD AND CLAMP
-  wire [BIN_WIDTH-1:0] add_operand = add_near_hit_reg ? write_value_reg :
+  // WRITE-SIDE CLAMP
+  // The add stage registers the unclamped sum and its overflow, and the
+  // clamp is applied here. This keeps the clamp out of the one-cycle
+  // forwarding loop, where its select would follow the carry out.
+  wire [BIN_WIDTH-1:0] write_limit = write_negative_reg ? BIN_MIN : BIN_MAX;
+  wire [BIN_WIDTH-1:0] write_value = write_clamp_reg ? write_limit : write_sum_reg;
+
+  // OPERAND SELECT
+  wire [BIN_WIDTH-1:0] add_operand = add_near_hit_reg ? write_value :
       add_far_hit_reg ? add_far_value_reg : ram_rd_data[add_set_reg];
-  wire [SUM_WIDTH-1:0] add_sum = {add_operand[BIN_WIDTH-1], add_operand} +
-      {{(SUM_WIDTH - WEIGHT_WIDTH) {add_weight_reg[WEIGHT_WIDTH-1]}}, add_weight_reg};
+  wire [SUM_WIDTH-1:0] add_weight_wide = {
+    {(SUM_WIDTH - WEIGHT_WIDTH) {add_weight_reg[WEIGHT_WIDTH-1]}}, add_weight_reg
+  };
+
+  // CARRY-SELECT ADD
+  // The upper half is added for both carries while the lower half ripples,
+  // so the loop holds about half of a 49-bit carry chain.
+  wire [ LOW_WIDTH:0] add_low = {1'b0, add_operand[LOW_WIDTH-1:0]} +
+      {1'b0, add_weight_wide[LOW_WIDTH-1:0]};
+  wire [HIGH_WIDTH-1:0] add_operand_high = {
+    add_operand[BIN_WIDTH-1], add_operand[BIN_WIDTH-1:LOW_WIDTH]
+  };
+  wire [HIGH_WIDTH-1:0] add_weight_high = add_weight_wide[SUM_WIDTH-1:LOW_WIDTH];
+  wire [HIGH_WIDTH-1:0] add_high_carry_clear = add_operand_high + add_weight_high;
+  wire [HIGH_WIDTH-1:0] add_high_carry_set = add_operand_high + add_weight_high +
+      {{(HIGH_WIDTH - 1) {1'b0}}, 1'b1};
+  wire [HIGH_WIDTH-1:0] add_high = add_low[LOW_WIDTH] ? add_high_carry_set : add_high_carry_clear;
+  wire [SUM_WIDTH-1:0] add_sum = {add_high, add_low[LOW_WIDTH-1:0]};
   wire add_clamp = (add_sum[SUM_WIDTH-1] != add_sum[SUM_WIDTH-2]);
-  wire [BIN_WIDTH-1:0] add_result = !add_clamp ? add_sum[BIN_WIDTH-1:0] :
-      add_sum[SUM_WIDTH-1] ? BIN_MIN : BIN_MAX;
 
   always @(posedge clk) begin
-    write_value_reg <= add_result;
+    write_sum_reg      <= add_sum[BIN_WIDTH-1:0];
+    write_negative_reg <= add_sum[SUM_WIDTH-1];
   end
 
   always @(posedge clk) begin
@@ -210,7 +235,7 @@ module csw_bins_bank #(
       wire [ADDR_WIDTH-1:0] ram_wr_addr = init_clear ? init_addr :
           set_readout ? readout_addr : write_addr_reg;
       wire [ BIN_WIDTH-1:0] ram_wr_data = set_accumulate_write && !init_clear && !set_readout ?
-          write_value_reg : {BIN_WIDTH{1'b0}};
+          write_value : {BIN_WIDTH{1'b0}};
 
       csw_ram_1r1w #(
           .WIDTH(BIN_WIDTH),
