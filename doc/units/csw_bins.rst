@@ -50,8 +50,8 @@ Cycle  Stage       Work
 0      accept      entry registered
 1      read        RAM read of the entry's set and address
 2      access      RAM access, forwarding compare against the three updates ahead
-3      add         operand select, 48-bit add, clamp
-4      write       RAM write of the result; a marker retires here
+3      add         operand select, 49-bit carry-select add, overflow detect
+4      write       clamp, RAM write of the result; a marker retires here
 =====  ==========  ===============================================================
 
 The read in cycle 1 misses the writes of the three updates accepted just
@@ -62,6 +62,15 @@ earlier. The younger of the last two is selected there and registered, so
 the add stage sees only a three-way select (update one ahead, registered
 forward value, RAM data) in front of the adder. Updates at every spacing are
 counted, back to back included.
+
+The add stage registers the unclamped sum with its sign and overflow, and
+the write stage applies the clamp. The value forwarded to the update one
+behind is the clamped one, taken from these registers, so the clamp select
+is driven by a register and stays out of the carry path. The add is split at
+bit 24: the lower half ripples while the upper half is added for both
+carries, and the carry out of the lower half selects one. The one-cycle
+loop from the write stage back into the add is therefore a clamp select,
+the operand select, a 24-bit add and the carry select.
 
 A sum outside the 48-bit signed range is clamped to -2^47 or 2^47 - 1 and the
 set's overflow flag is set. Clamping is applied at each update, so a later
