@@ -89,12 +89,19 @@ module csw_bins_bank #(
   reg                     readout_set_reg;
   reg                     readout_set_late_reg;
 
-  wire [   BIN_WIDTH-1:0] ram_rd_data                                               [0:1];
+  wire [   BIN_WIDTH-1:0] ram_rd_data                                                 [0:1];
 
   wire                    read_update = read_valid_reg && !read_marker_reg;
   wire                    access_update = access_valid_reg && !access_marker_reg;
   wire                    add_update = add_valid_reg && !add_marker_reg;
   wire                    write_update = write_valid_reg && !write_marker_reg;
+
+  // WRITE-SIDE CLAMP
+  // The add stage registers the unclamped sum and its overflow, and the
+  // clamp is applied here. This keeps the clamp out of the one-cycle
+  // forwarding loop, where its select would follow the carry out.
+  wire [   BIN_WIDTH-1:0] write_limit = write_negative_reg ? BIN_MIN : BIN_MAX;
+  wire [   BIN_WIDTH-1:0] write_value = write_clamp_reg ? write_limit : write_sum_reg;
 
   // PIPELINE CONTROL
   always @(posedge clk) begin
@@ -168,13 +175,6 @@ module csw_bins_bank #(
   always @(posedge clk) begin
     add_far_value_reg <= middle_hit ? write_value : last_value_reg;
   end
-
-  // WRITE-SIDE CLAMP
-  // The add stage registers the unclamped sum and its overflow, and the
-  // clamp is applied here. This keeps the clamp out of the one-cycle
-  // forwarding loop, where its select would follow the carry out.
-  wire [BIN_WIDTH-1:0] write_limit = write_negative_reg ? BIN_MIN : BIN_MAX;
-  wire [BIN_WIDTH-1:0] write_value = write_clamp_reg ? write_limit : write_sum_reg;
 
   // OPERAND SELECT
   wire [BIN_WIDTH-1:0] add_operand = add_near_hit_reg ? write_value :
