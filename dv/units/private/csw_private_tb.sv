@@ -269,6 +269,40 @@ module tb;
     return longint'($signed(acc_weight[lane*UPDATE_WIDTH+:UPDATE_WIDTH]));
   endfunction
 
+  // RACE TIMING AT THE OUTPUT
+  // A threshold flush and a word flush both leave the pipeline five cycles
+  // after issue and the output is never stalled in the race tests, so the
+  // distance between their beats is the distance between the two ops.
+  localparam int RACE_SWEEP = 0;
+  localparam int RACE_END = 1;
+  localparam int RACE_OFFSETS = 5;
+
+  int race_word = -1;
+  int race_kind = RACE_SWEEP;
+  longint threshold_out_cycle = -100;
+  longint word_flush_out_cycle = 0;
+  int word_flushes_out = 0;
+  int race_hits[2][1:RACE_OFFSETS];
+
+  function automatic bit lane_on(input int lane, input int bin);
+    return acc_lane_valid[lane] && acc_side[2*lane+:2] == 2'b00 &&
+        acc_bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] == bin;
+  endfunction
+
+  // Threshold flushes of a hot beat use every lane, and a word flush only
+  // lanes 0 and 1.
+  task automatic watch_race();
+    longint offset;
+    if (acc_lane_valid[LANES-1:2] != 0) begin
+      if (lane_on(LANES - 1, 2 * race_word)) threshold_out_cycle = cycle;
+    end else if (lane_on(0, 2 * race_word) || lane_on(1, 2 * race_word + 1)) begin
+      offset = cycle - threshold_out_cycle;
+      if (offset >= 1 && offset <= RACE_OFFSETS) race_hits[race_kind][offset]++;
+      word_flush_out_cycle = cycle;
+      word_flushes_out++;
+    end
+  endtask
+
   task automatic check_job(input job_t job);
     int bin;
     if (acc_read_error !== job.read_error) fail("marker read error does not match");
@@ -310,6 +344,7 @@ module tb;
           void'(expected_jobs.pop_front());
           marker_out_cycle = cycle;
         end else begin
+          if (job.private_path && race_word >= 0) watch_race();
           if (!job.private_path) begin
             beat_t b;
             if (direct_index >= job.direct_beats.size()) begin

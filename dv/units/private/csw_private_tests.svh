@@ -313,6 +313,131 @@ task automatic test_reset();
   send_marker(job);
 endtask
 
+// RACES WITH WORD FLUSHES
+// The word sits in the middle of the array in both builds, so the end flush
+// can be given lower dirty words to take first.
+localparam int RACE_WORD = 20;
+localparam int RACE_PERIOD = 161;
+localparam int RACE_SCAN = 48;
+localparam int RACE_WAIT = 4 * RACE_PERIOD;
+
+// Bring the low bin of the race word to 64 short of the threshold in every
+// lane, upward or downward.
+task automatic precharge_race(input job_t job, input bit downward);
+  repeat (64) send(job, hot_beat(2 * RACE_WORD, downward ? -MAX_WEIGHT : MAX_WEIGHT));
+endtask
+
+// Weights of 65 or more cross from the precharge in either direction, because
+// -2^22 itself still fits.
+function automatic beat_t crossing_beat(input bit downward);
+  beat_t b = hot_beat(2 * RACE_WORD, 0);
+  for (int lane = 0; lane < LANES; lane++) begin
+    b.weight[lane] = $urandom_range(MAX_WEIGHT, 65);
+    if (downward) b.weight[lane] = -b.weight[lane];
+  end
+  return b;
+endfunction
+
+task automatic send_sibling(input job_t job, output longint accepted_cycle);
+  send(job, hot_beat(2 * RACE_WORD + 1, 1));
+  accepted_cycle = cycle - 1;
+endtask
+
+// Wait for a flush of the race word to leave after the given cycle.
+task automatic wait_word_flush(input longint after);
+  longint start = cycle;
+  while (word_flush_out_cycle <= after && cycle < start + RACE_WAIT) @(negedge clk);
+  if (word_flush_out_cycle <= after) fail("no flush of the race word left the unit");
+endtask
+
+// The bound cover module keeps its own counts of the same events.
+function automatic int cover_race_hits(input int kind, input int offset);
+  if (kind == RACE_SWEEP) return dut.u_cover_private.sweep_race_hits[offset];
+  return dut.u_cover_private.end_race_hits[offset];
+endfunction
+
+task automatic check_race_offsets(input int kind, input int first);
+  string name = (kind == RACE_SWEEP) ? "sweep" : "end";
+  string line = "";
+  for (int offset = 1; offset <= RACE_OFFSETS; offset++) begin
+    line = {line, $sformatf(" %0d:%0d/%0d", offset, race_hits[kind][offset],
+                            cover_race_hits(kind, offset))};
+  end
+  $display("threshold vs %s flush offsets, testbench/cover:%s", name, line);
+  for (int offset = first; offset <= RACE_OFFSETS; offset++) begin
+    if (race_hits[kind][offset] == 0) begin
+      fail($sformatf("no threshold crossing %0d cycles ahead of a %s flush", offset, name));
+    end
+    if (cover_race_hits(kind, offset) == 0) begin
+      fail($sformatf("cover point threshold vs %s flush offset %0d not hit", name, offset));
+    end
+  end
+endtask
+
+// Threshold crossings 1 to 5 cycles ahead of a sweep flush of the same word.
+// The period is longer than the precharge. Each try starts once the last
+// pass has flushed the word, precharges it and then sends the crossing beat
+// one cycle later than the try before, over the cycles ahead of the next
+// pass. The first scan crosses upward and the second downward.
+task automatic test_sweep_race();
+  job_t job;
+  longint start;
+  longint sibling_cycle;
+  int position;
+  race_word = RACE_WORD;
+  race_kind = RACE_SWEEP;
+  job = new_job(1'b1, RACE_PERIOD);
+  push_job(job);
+  send_sibling(job, sibling_cycle);
+  for (int downward = 0; downward < 2; downward++) begin
+    for (position = RACE_PERIOD - RACE_SCAN; position <= RACE_PERIOD; position++) begin
+      // a flush after the sibling beat leaves the low bin at 0
+      wait_word_flush(sibling_cycle);
+      start = cycle;
+      precharge_race(job, downward);
+      send(job, hot_beat(2 * RACE_WORD + 1, 1));
+      while (cycle < start + position) @(negedge clk);
+      send(job, crossing_beat(downward));
+      // keep the word dirty for the next pass
+      idle(16);
+      send_sibling(job, sibling_cycle);
+    end
+  end
+  idle(20);
+  send_marker(job);
+  wait_drained();
+  check_race_offsets(RACE_SWEEP, 1);
+  race_word = -1;
+endtask
+
+// Threshold crossings ahead of the end flush of the same word, separated
+// from the marker by idle cycles or by lower dirty words that the end flush
+// takes first. A gap of 0 to 3 gives offsets 2 to 5.
+task automatic test_end_race();
+  job_t job;
+  race_word = RACE_WORD;
+  race_kind = RACE_END;
+  for (int downward = 0; downward < 2; downward++) begin
+    for (int lower_words = 0; lower_words < 2; lower_words++) begin
+      for (int gap = 0; gap <= 4; gap++) begin
+        job = new_job(1'b1, 0);
+        push_job(job);
+        if (lower_words) begin
+          for (int word = 1; word <= gap; word++) send(job, hot_beat(2 * word + 1, 3));
+        end
+        precharge_race(job, downward);
+        send(job, hot_beat(2 * RACE_WORD + 1, 1));
+        send(job, crossing_beat(downward));
+        if (!lower_words) idle(gap);
+        send_marker(job);
+      end
+    end
+  end
+  wait_drained();
+  check_race_offsets(RACE_END, 2);
+  race_word = -1;
+endtask
+
 task automatic run_test(input string name);
   $display("test %s, %0d lanes, %0d private bins", name, LANES, PRIV_BINS);
   case (name)
@@ -327,6 +452,8 @@ task automatic run_test(input string name);
     "model-flush-then-sibling": test_model_flush_then_sibling();
     "model-next-job-after-flush": test_model_next_job_after_flush();
     "reset": test_reset();
+    "sweep-race": test_sweep_race();
+    "end-race": test_end_race();
     default: fail({"unknown test ", name});
   endcase
 endtask
