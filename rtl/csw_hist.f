@@ -18,6 +18,7 @@ rtl/csw_conflict_tree.v
 rtl/csw_bins_bank.v
 rtl/csw_bins.v
 rtl/csw_twiddle_rom.v
+rtl/csw_out_csa.v
 rtl/csw_out_combine.v
 rtl/csw_out_write.v
 rtl/csw_out.v

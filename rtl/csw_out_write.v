@@ -93,6 +93,7 @@ module csw_out_write #(
   // BURST SPLIT
   reg walk_active_reg;
   reg [ADDR_WIDTH-1:0] walk_addr_reg;
+  reg [ADDR_WIDTH-BOUNDARY_SHIFT-1:0] walk_next_reg;  // boundary after walk_addr_reg
   reg [COUNT_WIDTH-1:0] walk_beats_reg;
   reg awvalid_reg;
   reg [ADDR_WIDTH-1:0] awaddr_reg;
@@ -129,13 +130,17 @@ module csw_out_write #(
     end
   end
 
+  // Every burst but a job's last ends at a boundary, so the next address is
+  // the boundary after the current one. It is formed ahead, so that the
+  // address handshake only selects it.
   always @(posedge clk) begin
     if (queue_pop) begin
       walk_addr_reg  <= queue_dst_base;
+      walk_next_reg  <= queue_dst_base[ADDR_WIDTH-1:BOUNDARY_SHIFT] + 1'b1;
       walk_beats_reg <= queue_beats;
     end else if (burst_load) begin
-      walk_addr_reg  <= walk_addr_reg + ({{(ADDR_WIDTH - LENGTH_WIDTH) {1'b0}}, burst_beats} <<
-          BYTE_SHIFT);
+      walk_addr_reg  <= {walk_next_reg, {BOUNDARY_SHIFT{1'b0}}};
+      walk_next_reg  <= walk_next_reg + 1'b1;
       walk_beats_reg <= walk_beats_reg - {{(COUNT_WIDTH - LENGTH_WIDTH) {1'b0}}, burst_beats};
     end
     if (burst_load) begin

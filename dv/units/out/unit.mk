@@ -1,7 +1,7 @@
 # Output unit tests: mixed jobs, every spectral N, bad jobs between good ones, completion latency
 # and reset in traffic, both builds.
 
-OUT_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_twiddle_rom.v rtl/csw_out_combine.v \
+OUT_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_twiddle_rom.v rtl/csw_out_csa.v rtl/csw_out_combine.v \
   rtl/csw_out_write.v rtl/csw_out.v dv/checkers/csw_out_checker.sv dv/checkers/csw_out_bind.sv \
   dv/units/out/csw_out_tb.sv
 OUT_LARGE := -GAXI_DATA_WIDTH=256 -GSHARED_BINS=4096
