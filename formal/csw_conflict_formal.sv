@@ -194,10 +194,9 @@ module csw_conflict_formal #(
   end
 
   // WATCHED ACCOUNT
-  // The balance adds the weights of the watched job and account that enter on acc_* and
-  // takes off those that leave on bank_* and side_*. An entry leaving a bank belongs to the
-  // job after the markers that bank has already popped, and a side update to the job after
-  // the markers already pushed into the queues.
+  // The balance adds the weights of the watched set and account that enter on acc_*, in
+  // the set of the job after the markers already accepted, and takes off those that leave
+  // on bank_* and side_* with the same set bit.
   reg [ACCOUNT_WIDTH-1:0] balance_reg;
   reg [ACCOUNT_WIDTH-1:0] balance_next;
   integer flow_lane;
@@ -256,6 +255,7 @@ module csw_conflict_formal #(
 
   // queue state by bank number
   wire [SLOT_WIDTH-1:0] queue_head[0:BANKS-1];
+  wire [SLOT_WIDTH-1:0] queue_tail[0:BANKS-1];
   wire [FREE_WIDTH-1:0] queue_count[0:BANKS-1];
   wire [ENTRY_WIDTH-1:0] queue_storage[0:BANKS-1][0:QUEUE_DEPTH-1];
 
@@ -264,6 +264,7 @@ module csw_conflict_formal #(
   generate
     for (queue = 0; queue < BANKS; queue = queue + 1) begin : g_queue
       assign queue_head[queue] = dut.g_queue[queue].u_queue.head_reg;
+      assign queue_tail[queue] = dut.g_queue[queue].u_queue.tail_reg;
       assign queue_count[queue] = dut.g_queue[queue].u_queue.count_reg;
       for (slot = 0; slot < QUEUE_DEPTH; slot = slot + 1) begin : g_slot
         assign queue_storage[queue][slot] = dut.g_queue[queue].u_queue.storage[slot];
@@ -369,6 +370,98 @@ module csw_conflict_formal #(
       end
     end
   end
+
+  // SUPPORTING INVARIANTS
+  // Stage contents that the accounts rely on, stated so that induction can close.
+  reg stages_consistent;
+  integer support_lane;
+  integer support_other;
+  integer support_class;
+
+  always @(*) begin
+    stages_consistent = 1'b1;
+    if (!main_valid && spare_valid) begin
+      stages_consistent = 1'b0;
+    end
+    if (b_marker_held && dut.b_head_reg != {LANES{1'b0}}) begin
+      stages_consistent = 1'b0;
+    end
+    if (!dut.c_valid_reg && dut.c_remaining_reg != {LANES{1'b0}}) begin
+      stages_consistent = 1'b0;
+    end
+    if (c_marker_held && (dut.c_remaining_reg != {LANES{1'b0}} ||
+                          dut.c_side_lane_reg != {2 * LANES{1'b0}})) begin
+      stages_consistent = 1'b0;
+    end
+    for (support_lane = 0; support_lane < LANES; support_lane = support_lane + 1) begin
+      if ((main_valid && main_data[INPUT_WIDTH-3-LANES-2*(LANES-1-support_lane)-:2] == 2'b11) ||
+          (spare_valid && spare_data[INPUT_WIDTH-3-LANES-2*(LANES-1-support_lane)-:2] == 2'b11)) begin
+        stages_consistent = 1'b0;
+      end
+      if (dut.b_valid_reg && dut.b_side_reg[2*support_lane+:2] == 2'b11) begin
+        stages_consistent = 1'b0;
+      end
+      if (dut.c_valid_reg && dut.c_side_lane_reg[2*support_lane+:2] == 2'b11) begin
+        stages_consistent = 1'b0;
+      end
+      if (dut.c_remaining_reg[support_lane] && dut.c_side_lane_reg[2*support_lane+:2] != 2'b00) begin
+        stages_consistent = 1'b0;
+      end
+      for (support_other = 0; support_other < support_lane; support_other = support_other + 1) begin
+        if (dut.c_valid_reg && dut.c_below_reg[support_lane*LANES+support_other] !=
+            (dut.c_bank_reg[support_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] ==
+             dut.c_bank_reg[support_other*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH])) begin
+          stages_consistent = 1'b0;
+        end
+        for (support_class = 0; support_class < 2; support_class = support_class + 1) begin
+          if (dut.b_valid_reg && dut.b_head_reg[support_lane] && dut.b_head_reg[support_other] &&
+              dut.b_side_reg[2*support_lane+support_class] &&
+              dut.b_side_reg[2*support_other+support_class]) begin
+            stages_consistent = 1'b0;
+          end
+          if (dut.c_valid_reg && dut.c_side_lane_reg[2*support_lane+support_class] &&
+              dut.c_side_lane_reg[2*support_other+support_class]) begin
+            stages_consistent = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Queue pointers agree with the count, and the set bits of the queued entries change only
+  // after a marker, from the set of the bank's next job up to the set bit of stage C.
+  reg queues_consistent;
+  reg [ENTRY_WIDTH-1:0] support_entry;
+  reg support_set;
+  integer support_bank;
+  integer support_age;
+
+  always @(*) begin
+    queues_consistent = (dut.set_reg == jobs_pushed_reg[0]);
+    for (support_bank = 0; support_bank < BANKS; support_bank = support_bank + 1) begin
+      if (queue_count[support_bank] > QUEUE_DEPTH ||
+          queue_tail[support_bank] != queue_head[support_bank] + queue_count[support_bank][SLOT_WIDTH-1:0]) begin
+        queues_consistent = 1'b0;
+      end
+      support_set = jobs_popped_reg[support_bank][0];
+      for (support_age = 0; support_age < QUEUE_DEPTH; support_age = support_age + 1) begin
+        support_entry = queue_storage[support_bank][queue_head[support_bank]+support_age[SLOT_WIDTH-1:0]];
+        if (support_age < queue_count[support_bank]) begin
+          if (support_entry[ENTRY_WIDTH-3] != support_set ||
+              (support_entry[ENTRY_WIDTH-1] && support_entry[0+:MERGE_WIDTH] != {MERGE_WIDTH{1'b0}})) begin
+            queues_consistent = 1'b0;
+          end
+          support_set = support_set ^ support_entry[ENTRY_WIDTH-1];
+        end
+      end
+      if (support_set != dut.set_reg) begin
+        queues_consistent = 1'b0;
+      end
+    end
+  end
+
+  assert_stages : assert property (@(posedge clk) !checking || stages_consistent) `CSW_FORMAL_FAIL;
+  assert_queues : assert property (@(posedge clk) !checking || queues_consistent) `CSW_FORMAL_FAIL;
 
   // CONSERVATION
   generate

@@ -44,7 +44,9 @@ FORMAL_SIM_CONFLICT := +incdir+rtl/include rtl/common/csw_skid.v rtl/csw_conflic
 FORMAL_SIM_PRIVATE := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v \
   rtl/csw_private_tree.v rtl/csw_private_lane.v rtl/csw_private.v formal/csw_private_formal.sv \
   formal/csw_private_sim_tb.sv +define+CSW_FORMAL_HELD
-FORMAL_SIM_TESTS := formal-sim-private formal-sim-conflict
+FORMAL_SIM_BINS := +incdir+rtl/include rtl/common/csw_ram_1r1w.v rtl/csw_bins_bank.v rtl/csw_bins.v \
+  formal/csw_bins_formal.sv formal/csw_bins_sim_tb.sv
+FORMAL_SIM_TESTS := formal-sim-private formal-sim-conflict formal-sim-bins
 
 TESTS += $(FORMAL_SIM_TESTS)
 
@@ -63,3 +65,6 @@ test-formal-sim-conflict:
 
 test-formal-sim-private:
 	@dv/scripts/run_sim.sh formal-sim-private $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_PRIVATE)
+
+test-formal-sim-bins:
+	@dv/scripts/run_sim.sh formal-sim-bins $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_BINS)
