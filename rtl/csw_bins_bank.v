@@ -43,65 +43,75 @@ module csw_bins_bank #(
   localparam HIGH_WIDTH = SUM_WIDTH - LOW_WIDTH;
 
   // STAGE 1, RAM READ
-  reg                     read_valid_reg;
-  reg                     read_marker_reg;
-  reg                     read_error_reg;
-  reg                     read_set_reg;
-  reg  [  ADDR_WIDTH-1:0] read_addr_reg;
-  reg  [WEIGHT_WIDTH-1:0] read_weight_reg;
+  reg read_valid_reg;
+  reg read_marker_reg;
+  reg read_error_reg;
+  reg read_set_reg;
+  reg [ADDR_WIDTH-1:0] read_addr_reg;
+  reg [WEIGHT_WIDTH-1:0] read_weight_reg;
 
   // STAGE 2, RAM ACCESS
-  reg                     access_valid_reg;
-  reg                     access_marker_reg;
-  reg                     access_error_reg;
-  reg                     access_set_reg;
-  reg  [  ADDR_WIDTH-1:0] access_addr_reg;
-  reg  [WEIGHT_WIDTH-1:0] access_weight_reg;
+  reg access_valid_reg;
+  reg access_marker_reg;
+  reg access_error_reg;
+  reg access_set_reg;
+  reg [ADDR_WIDTH-1:0] access_addr_reg;
+  reg [WEIGHT_WIDTH-1:0] access_weight_reg;
 
   // STAGE 3, ADD
-  reg                     add_valid_reg;
-  reg                     add_marker_reg;
-  reg                     add_error_reg;
-  reg                     add_set_reg;
-  reg  [  ADDR_WIDTH-1:0] add_addr_reg;
-  reg  [WEIGHT_WIDTH-1:0] add_weight_reg;
-  reg                     add_near_hit_reg;  // the update one ahead writes this bin
-  reg                     add_far_hit_reg;  // an update two or three ahead wrote it
-  reg  [   BIN_WIDTH-1:0] add_far_value_reg;
+  reg add_valid_reg;
+  reg add_marker_reg;
+  reg add_error_reg;
+  reg add_set_reg;
+  reg [ADDR_WIDTH-1:0] add_addr_reg;
+  reg [WEIGHT_WIDTH-1:0] add_weight_reg;
+  reg [HIGH_WIDTH-1:0] add_weight_carried_reg;  // upper weight half plus one
+  reg add_take_sum_reg;  // the update one ahead writes this bin, unclamped
+  reg add_take_limit_reg;  // the update one ahead writes this bin, clamped
+  reg add_far_hit_reg;  // an update two or three ahead wrote it, none one ahead
+  reg [1:0] add_take_ram_reg;  // no hit, one bit per set
+  reg [BIN_WIDTH-1:0] add_far_value_reg;
 
   // STAGE 4, RAM WRITE
-  reg                     write_valid_reg;
-  reg                     write_marker_reg;
-  reg                     write_error_reg;
-  reg                     write_set_reg;
-  reg  [  ADDR_WIDTH-1:0] write_addr_reg;
-  reg  [   BIN_WIDTH-1:0] write_sum_reg;  // unclamped
-  reg                     write_clamp_reg;
-  reg                     write_negative_reg;
+  reg write_valid_reg;
+  reg write_marker_reg;
+  reg write_error_reg;
+  reg write_set_reg;
+  reg [ADDR_WIDTH-1:0] write_addr_reg;
+  reg [BIN_WIDTH-1:0] write_sum_reg;  // unclamped
+  reg write_clamp_reg;
+  reg write_negative_reg;
 
   // LAST WRITE
-  reg                     last_valid_reg;
-  reg                     last_set_reg;
-  reg  [  ADDR_WIDTH-1:0] last_addr_reg;
-  reg  [   BIN_WIDTH-1:0] last_value_reg;
+  reg last_valid_reg;
+  reg last_set_reg;
+  reg [ADDR_WIDTH-1:0] last_addr_reg;
+  reg [BIN_WIDTH-1:0] last_value_reg;
 
   // READOUT
-  reg                     readout_set_reg;
-  reg                     readout_set_late_reg;
+  reg readout_set_reg;
+  reg readout_set_late_reg;
 
-  wire [   BIN_WIDTH-1:0] ram_rd_data                                                 [0:1];
+  wire [BIN_WIDTH-1:0] ram_rd_data[0:1];
 
-  wire                    read_update = read_valid_reg && !read_marker_reg;
-  wire                    access_update = access_valid_reg && !access_marker_reg;
-  wire                    add_update = add_valid_reg && !add_marker_reg;
-  wire                    write_update = write_valid_reg && !write_marker_reg;
+  wire read_update = read_valid_reg && !read_marker_reg;
+  wire access_update = access_valid_reg && !access_marker_reg;
+  wire add_update = add_valid_reg && !add_marker_reg;
+  wire write_update = write_valid_reg && !write_marker_reg;
 
   // WRITE-SIDE CLAMP
   // The add stage registers the unclamped sum and its overflow, and the
   // clamp is applied here. This keeps the clamp out of the one-cycle
   // forwarding loop, where its select would follow the carry out.
-  wire [   BIN_WIDTH-1:0] write_limit = write_negative_reg ? BIN_MIN : BIN_MAX;
-  wire [   BIN_WIDTH-1:0] write_value = write_clamp_reg ? write_limit : write_sum_reg;
+  wire [BIN_WIDTH-1:0] write_limit = write_negative_reg ? BIN_MIN : BIN_MAX;
+  wire [BIN_WIDTH-1:0] write_value = write_clamp_reg ? write_limit : write_sum_reg;
+
+  // UPPER WEIGHT HALF
+  // The weight is wider than the lower half in both builds.
+  wire [HIGH_WIDTH-1:0] access_weight_high = {
+    {(SUM_WIDTH - WEIGHT_WIDTH) {access_weight_reg[WEIGHT_WIDTH-1]}},
+    access_weight_reg[WEIGHT_WIDTH-1:LOW_WIDTH]
+  };
 
   // PIPELINE CONTROL
   always @(posedge clk) begin
@@ -150,42 +160,43 @@ module csw_bins_bank #(
     last_value_reg    <= write_value;
   end
 
+  always @(posedge clk) begin
+    add_weight_carried_reg <= access_weight_high + {{(HIGH_WIDTH - 1) {1'b0}}, 1'b1};
+  end
+
   // FORWARDING SELECT
   // The RAM read of an update misses the writes of the three updates ahead
-  // of it. The nearest one is still in the add stage, so only a hit flag is
-  // kept for it. The other two have their values, and the younger of them
-  // is picked here, a cycle ahead of the add.
+  // of it. The nearest one is still in the add stage, so only its hit is
+  // kept, split by whether its sum clamps. The other two have their values,
+  // and the younger of them is picked here, a cycle ahead of the add. Every
+  // operand select is registered one-hot, so the add stage starts from an
+  // AND-OR of registers.
   wire near_hit = add_update && access_update && (add_set_reg == access_set_reg) &&
       (add_addr_reg == access_addr_reg);
   wire middle_hit = write_update && access_update && (write_set_reg == access_set_reg) &&
       (write_addr_reg == access_addr_reg);
   wire far_hit = last_valid_reg && access_update && (last_set_reg == access_set_reg) &&
       (last_addr_reg == access_addr_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      add_near_hit_reg <= 1'b0;
-      add_far_hit_reg  <= 1'b0;
-    end else begin
-      add_near_hit_reg <= near_hit;
-      add_far_hit_reg  <= middle_hit || far_hit;
-    end
-  end
-
-  always @(posedge clk) begin
-    add_far_value_reg <= middle_hit ? write_value : last_value_reg;
-  end
+  wire ram_hit = !near_hit && !middle_hit && !far_hit;
 
   // OPERAND SELECT
-  wire [BIN_WIDTH-1:0] add_operand = add_near_hit_reg ? write_value :
-      add_far_hit_reg ? add_far_value_reg : ram_rd_data[add_set_reg];
+  wire [BIN_WIDTH-1:0] write_limit_forward = {
+    write_negative_reg, {(BIN_WIDTH - 1) {!write_negative_reg}}
+  };
+  wire [BIN_WIDTH-1:0] add_operand = ({BIN_WIDTH{add_take_sum_reg}} & write_sum_reg) |
+      ({BIN_WIDTH{add_take_limit_reg}} & write_limit_forward) |
+      ({BIN_WIDTH{add_far_hit_reg}} & add_far_value_reg) |
+      ({BIN_WIDTH{add_take_ram_reg[0]}} & ram_rd_data[0]) |
+      ({BIN_WIDTH{add_take_ram_reg[1]}} & ram_rd_data[1]);
   wire [SUM_WIDTH-1:0] add_weight_wide = {
     {(SUM_WIDTH - WEIGHT_WIDTH) {add_weight_reg[WEIGHT_WIDTH-1]}}, add_weight_reg
   };
 
   // CARRY-SELECT ADD
   // The upper half is added for both carries while the lower half ripples,
-  // so the loop holds about half of a 49-bit carry chain.
+  // so the loop holds about half of a 49-bit carry chain. The weight for a
+  // carry in is formed a stage early, so that synthesis cannot fold the two
+  // upper adds back into one chain.
   wire [ LOW_WIDTH:0] add_low = {1'b0, add_operand[LOW_WIDTH-1:0]} +
       {1'b0, add_weight_wide[LOW_WIDTH-1:0]};
   wire [HIGH_WIDTH-1:0] add_operand_high = {
@@ -193,11 +204,35 @@ module csw_bins_bank #(
   };
   wire [HIGH_WIDTH-1:0] add_weight_high = add_weight_wide[SUM_WIDTH-1:LOW_WIDTH];
   wire [HIGH_WIDTH-1:0] add_high_carry_clear = add_operand_high + add_weight_high;
-  wire [HIGH_WIDTH-1:0] add_high_carry_set = add_operand_high + add_weight_high +
-      {{(HIGH_WIDTH - 1) {1'b0}}, 1'b1};
+  wire [HIGH_WIDTH-1:0] add_high_carry_set = add_operand_high + add_weight_carried_reg;
   wire [HIGH_WIDTH-1:0] add_high = add_low[LOW_WIDTH] ? add_high_carry_set : add_high_carry_clear;
   wire [SUM_WIDTH-1:0] add_sum = {add_high, add_low[LOW_WIDTH-1:0]};
   wire add_clamp = (add_sum[SUM_WIDTH-1] != add_sum[SUM_WIDTH-2]);
+
+  // FORWARDING REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      add_take_sum_reg <= 1'b0;
+      add_far_hit_reg  <= 1'b0;
+    end else begin
+      add_take_sum_reg <= near_hit && !add_clamp;
+      add_far_hit_reg  <= !near_hit && (middle_hit || far_hit);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      add_take_limit_reg <= 1'b0;
+      add_take_ram_reg   <= 2'b00;
+    end else begin
+      add_take_limit_reg <= near_hit && add_clamp;
+      add_take_ram_reg   <= {ram_hit && access_set_reg, ram_hit && !access_set_reg};
+    end
+  end
+
+  always @(posedge clk) begin
+    add_far_value_reg <= middle_hit ? write_value : last_value_reg;
+  end
 
   always @(posedge clk) begin
     write_sum_reg      <= add_sum[BIN_WIDTH-1:0];
