@@ -165,6 +165,7 @@ Test                            Case
                                 across the threshold
 ``flush-race``                  a threshold crossing at every offset from a
                                 sweep read or the end flush
+``sweep-race``, ``end-race``    a crossing 1 to 5 cycles ahead of a sweep flush, 2 to 5 ahead of the end flush
 ``hot-sweep``                   a hot bin crossing its threshold with the sweep
                                 off and during short sweep periods
 ``pipeline-full``               sweep and end flush with the output stalled

@@ -292,11 +292,11 @@ module tb;
   // Threshold flushes of a hot beat use every lane, and a word flush only
   // lanes 0 and 1.
   task automatic watch_race();
-    longint offset;
+    int offset;
     if (acc_lane_valid[LANES-1:2] != 0) begin
       if (lane_on(LANES - 1, 2 * race_word)) threshold_out_cycle = cycle;
     end else if (lane_on(0, 2 * race_word) || lane_on(1, 2 * race_word + 1)) begin
-      offset = cycle - threshold_out_cycle;
+      offset = int'(cycle - threshold_out_cycle);
       if (offset >= 1 && offset <= RACE_OFFSETS) race_hits[race_kind][offset]++;
       word_flush_out_cycle = cycle;
       word_flushes_out++;

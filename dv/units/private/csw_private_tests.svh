@@ -391,7 +391,8 @@ task automatic test_sweep_race();
   send_sibling(job, sibling_cycle);
   for (int downward = 0; downward < 2; downward++) begin
     for (position = RACE_PERIOD - RACE_SCAN; position <= RACE_PERIOD; position++) begin
-      // a flush after the sibling beat leaves the low bin at 0
+      // a flush that leaves after the sibling beat came after the crossing beat, so the low bin
+      // starts at 0
       wait_word_flush(sibling_cycle);
       start = cycle;
       precharge_race(job, downward);
