@@ -59,18 +59,20 @@ before it (a RAM read in the cycle of a write to the same address returns the
 old value). We therefore compare set and address in cycle 2 against the
 updates in the add stage, the write stage and the one written a cycle
 earlier. The younger of the last two is selected there and registered, so
-the add stage sees only a three-way select (update one ahead, registered
-forward value, RAM data) in front of the adder. Updates at every spacing are
-counted, back to back included.
+the add stage chooses only among the update one ahead, the registered
+forward value and the RAM data. Updates at every spacing are counted, back
+to back included.
 
 The add stage registers the unclamped sum with its sign and overflow, and
-the write stage applies the clamp. The value forwarded to the update one
-behind is the clamped one, taken from these registers, so the clamp select
-is driven by a register and stays out of the carry path. The add is split at
-bit 24: the lower half ripples while the upper half is added for both
-carries, and the carry out of the lower half selects one. The one-cycle
-loop from the write stage back into the add is therefore a clamp select,
-the operand select, a 24-bit add and the carry select.
+the write stage applies the clamp. An update that hits the one ahead of it
+takes that update's sum or, if it clamped, the limit of its sign. The
+operand selects are registered one-hot in cycle 2 (sum, limit, forward
+value, RAM of set 0, RAM of set 1), so the operand is an AND-OR of
+registers. The add is split at bit 24. The lower half ripples while the
+upper half is added twice, once with the weight and once with the weight
+plus one (formed in cycle 2), and the carry out of the lower half selects
+one. The one-cycle loop from the write stage back into the add is therefore
+the operand AND-OR, a 24-bit add and the carry select.
 
 A sum outside the 48-bit signed range is clamped to -2^47 or 2^47 - 1 and the
 set's overflow flag is set. Clamping is applied at each update, so a later
