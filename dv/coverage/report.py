@@ -177,8 +177,9 @@ def main():
         merged[build] = os.path.join(report_dir, build + ".dat")
         merge(data, merged[build])
     if merged:
+        builds = list(merged.values())
         merged["combined"] = os.path.join(report_dir, "combined.dat")
-        merge(list(merged.values()), merged["combined"])
+        merge(builds, merged["combined"])
         subprocess.run(["verilator_coverage", "--annotate", os.path.join(report_dir, "annotated"),
                         "--annotate-min", "1", merged["combined"]], capture_output=True, text=True)
 
@@ -267,7 +268,7 @@ def measure_combined(merged, exclusions):
             if any(matches(exclusion, fields, build) for exclusion in exclusions):
                 continue
             name = fields["f"]
-            point = tuple(sorted((k, v) for k, v in fields.items()))
+            point = tuple(fields.get(name, "") for name in ("f", "l", "n", "t", "o", "S"))
             if fields["t"] == "line":
                 for line in source_lines(fields):
                     lines[name].setdefault(line, {})
@@ -280,13 +281,11 @@ def measure_combined(merged, exclusions):
                           sum(branches[name].values()), len(branches[name])]
         for point, hit in branches[name].items():
             if not hit:
-                fields = dict(point)
-                uncovered.add((name, int(fields["l"]), fields["t"], fields.get("o", "")))
+                uncovered.add((name, int(point[1]), point[3], point[4]))
         for line, states in lines[name].items():
             for point, hit in states.items():
                 if not hit:
-                    fields = dict(point)
-                    uncovered.add((name, int(fields["l"]), fields["t"], fields.get("o", "")))
+                    uncovered.add((name, int(point[1]), point[3], point[4]))
     return dict(combined), sorted(uncovered)
 
 
