@@ -60,9 +60,18 @@ module csw_bins_checker #(
       assert_valid_held :
       assert property (@(posedge clk) disable iff (!rst_n)
           bank_valid[bank] && !bank_ready[bank] |=> bank_valid[bank]);
+      // A registered copy instead of $stable, which Verilator samples
+      // wrongly on a wire declared inside a generate loop.
+      reg [BANK_ADDR_WIDTH+MERGE_WIDTH+2:0] payload_reg;
+      reg waiting_reg;
+      always @(posedge clk) begin
+        payload_reg <= payload;
+        waiting_reg <= rst_n && bank_valid[bank] && !bank_ready[bank];
+      end
+
       assert_payload_stable :
       assert property (@(posedge clk) disable iff (!rst_n)
-          bank_valid[bank] && !bank_ready[bank] |=> $stable(payload));
+          waiting_reg |-> payload == payload_reg);
       assert_no_entry_into_drained_set :
       assert property (@(posedge clk) disable iff (!rst_n)
           bank_valid[bank] && bank_ready[bank] |-> !set_drained[bank_set[bank]]);
@@ -104,7 +113,8 @@ module csw_bins_checker #(
           set_read_error[set] && !released |=> set_read_error[set]);
       assert_release_clears :
       assert property (@(posedge clk) disable iff (!rst_n)
-          released |=> !set_drained[set] && !set_overflow[set] && !set_read_error[set]);
+          set_release && (set_release_id == set) |=>
+          !set_drained[set] && !set_overflow[set] && !set_read_error[set]);
     end
   endgenerate
 
