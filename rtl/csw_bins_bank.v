@@ -195,8 +195,9 @@ module csw_bins_bank #(
   // CARRY-SELECT ADD
   // The upper half is added for both carries while the lower half ripples,
   // so the loop holds about half of a 49-bit carry chain. The weight for a
-  // carry in is formed a stage early, so that synthesis cannot fold the two
-  // upper adds back into one chain.
+  // carry in is formed a stage early, and the carry picks the upper sum by
+  // AND-OR rather than a select. Both keep synthesis from sharing one adder
+  // behind a select of its operands, which rebuilds the full chain.
   wire [ LOW_WIDTH:0] add_low = {1'b0, add_operand[LOW_WIDTH-1:0]} +
       {1'b0, add_weight_wide[LOW_WIDTH-1:0]};
   wire [HIGH_WIDTH-1:0] add_operand_high = {
@@ -205,7 +206,8 @@ module csw_bins_bank #(
   wire [HIGH_WIDTH-1:0] add_weight_high = add_weight_wide[SUM_WIDTH-1:LOW_WIDTH];
   wire [HIGH_WIDTH-1:0] add_high_carry_clear = add_operand_high + add_weight_high;
   wire [HIGH_WIDTH-1:0] add_high_carry_set = add_operand_high + add_weight_carried_reg;
-  wire [HIGH_WIDTH-1:0] add_high = add_low[LOW_WIDTH] ? add_high_carry_set : add_high_carry_clear;
+  wire [HIGH_WIDTH-1:0] add_high = ({HIGH_WIDTH{add_low[LOW_WIDTH]}} & add_high_carry_set) |
+      ({HIGH_WIDTH{!add_low[LOW_WIDTH]}} & add_high_carry_clear);
   wire [SUM_WIDTH-1:0] add_sum = {add_high, add_low[LOW_WIDTH-1:0]};
   wire add_clamp = (add_sum[SUM_WIDTH-1] != add_sum[SUM_WIDTH-2]);
 
