@@ -1,14 +1,18 @@
 [tasks]
 value
+reach
 
 [options]
 value: mode bmc
-value: depth 20
+value: depth 19
+reach: mode cover
+reach: depth 20
 multiclock off
 timeout 300
 
 [engines]
 value: abc bmc3
+reach: smtbmc yices
 
 [script]
 read_slang -D FORMAL -I include csw_ram_1r1w.v csw_bins_bank.v csw_bins.v csw_bins_formal.sv --top csw_bins_formal

@@ -257,4 +257,8 @@ module csw_bins_formal #(
       ((!set_drained[0] || (&closed_reg[0+:BANKS])) && (!set_drained[1] || (&closed_reg[BANKS+:BANKS])))) `CSW_FORMAL_FAIL;
   assert_no_clamp : assert property (@(posedge clk) !checking || set_overflow == 2'b00) `CSW_FORMAL_FAIL;
 
+  // reach a read of a bin that holds updates
+  cover_read : cover property (@(posedge clk) checking && expect_valid_reg[LATENCY-1] &&
+      expected != {BIN_WIDTH{1'b0}});
+
 endmodule

@@ -1,26 +1,32 @@
 [tasks]
 order
+stages
 account
-prove
+queues
 
 [options]
-order: mode bmc
-order: depth 12
+order: mode prove
+order: depth 2
+stages: mode prove
+stages: depth 2
 account: mode bmc
 account: depth 8
-prove: mode prove
+queues: mode prove
+queues: depth 2
 multiclock off
 timeout 300
 
 [engines]
-order: abc bmc3
+order: smtbmc yices
+stages: smtbmc yices
 account: abc bmc3
-prove: abc pdr
+queues: smtbmc yices
 
 [script]
 order: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=0
+stages: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=1 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
 account: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ORDER=0 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
-prove: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
+queues: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=2 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
 prep -top csw_conflict_formal
 memory_map
 opt -fast

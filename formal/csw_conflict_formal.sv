@@ -8,7 +8,7 @@ module csw_conflict_formal #(
     parameter ACCOUNT_WIDTH = 26,
     parameter JOB_WIDTH = 3,
     parameter SMALL_WEIGHTS = 0,
-    parameter CHECK_ACCOUNT = 1,
+    parameter CHECK_ACCOUNT = 7,  // bit 0 stage accounts, bit 1 bank queue accounts, bit 2 total
     parameter CHECK_ORDER = 1
 ) (
     input wire clk,
@@ -273,11 +273,17 @@ module csw_conflict_formal #(
   endgenerate
 
   reg [ACCOUNT_WIDTH-1:0] held;
+  reg [ACCOUNT_WIDTH-1:0] held_skid;
+  reg [ACCOUNT_WIDTH-1:0] held_b;
+  reg [ACCOUNT_WIDTH-1:0] held_c;
+  reg [ACCOUNT_WIDTH-1:0] held_side;
+  reg [ACCOUNT_WIDTH-1:0] held_queue;
+  reg [BANKS*ACCOUNT_WIDTH-1:0] held_bank;  // per bank queue
   reg [FREE_WIDTH-1:0] queue_markers[0:BANKS-1];
   reg [ENTRY_WIDTH-1:0] slot_entry;
   reg [SLOT_WIDTH-1:0] slot_age;
   integer held_lane;
-  integer held_bank;
+  integer held_bank_index;
   integer held_slot;
   integer held_class;
 
@@ -305,14 +311,18 @@ module csw_conflict_formal #(
   endfunction
 
   always @(*) begin
-    held = {ACCOUNT_WIDTH{1'b0}};
+    held_skid = {ACCOUNT_WIDTH{1'b0}};
+    held_b = {ACCOUNT_WIDTH{1'b0}};
+    held_c = {ACCOUNT_WIDTH{1'b0}};
+    held_side = {ACCOUNT_WIDTH{1'b0}};
+    held_queue = {ACCOUNT_WIDTH{1'b0}};
 
     // skid buffer
     if (main_valid && main_job[0] == watch_set_reg) begin
-      held = held + skid_sum(main_data, watch_account_reg);
+      held_skid = held_skid + skid_sum(main_data, watch_account_reg);
     end
     if (spare_valid && spare_job[0] == watch_set_reg) begin
-      held = held + skid_sum(spare_data, watch_account_reg);
+      held_skid = held_skid + skid_sum(spare_data, watch_account_reg);
     end
 
     // stage B heads, as carry-save pairs
@@ -321,7 +331,7 @@ module csw_conflict_formal #(
         if (dut.b_head_reg[held_lane] &&
             account_of(dut.b_side_reg[2*held_lane+:2],
                        dut.b_bin_reg[held_lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH]) == watch_account_reg) begin
-          held = held + widen_merge(dut.b_sum_reg[held_lane*MERGE_WIDTH+:MERGE_WIDTH] +
+          held_b = held_b + widen_merge(dut.b_sum_reg[held_lane*MERGE_WIDTH+:MERGE_WIDTH] +
                                     dut.b_carry_reg[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
         end
       end
@@ -333,12 +343,12 @@ module csw_conflict_formal #(
         if (dut.c_remaining_reg[held_lane] &&
             {dut.c_addr_reg[held_lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
              dut.c_bank_reg[held_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH]} == watch_account_reg) begin
-          held = held + widen_merge(dut.c_weight_reg[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+          held_c = held_c + widen_merge(dut.c_weight_reg[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
         end
         for (held_class = 0; held_class < 2; held_class = held_class + 1) begin
           if (!dut.c_marker_reg && dut.c_side_lane_reg[2*held_lane+held_class] &&
               UNDERFLOW_ACCOUNT + held_class == watch_account_reg) begin
-            held = held + widen_merge(dut.c_weight_reg[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+            held_c = held_c + widen_merge(dut.c_weight_reg[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
           end
         end
       end
@@ -348,26 +358,139 @@ module csw_conflict_formal #(
     for (held_class = 0; held_class < 2; held_class = held_class + 1) begin
       if (side_valid[held_class] && side_set == watch_set_reg &&
           UNDERFLOW_ACCOUNT + held_class == watch_account_reg) begin
-        held = held + widen_merge(side_weight[held_class*MERGE_WIDTH+:MERGE_WIDTH]);
+        held_side = held_side + widen_merge(side_weight[held_class*MERGE_WIDTH+:MERGE_WIDTH]);
       end
     end
 
     // bank queues
-    for (held_bank = 0; held_bank < BANKS; held_bank = held_bank + 1) begin
-      queue_markers[held_bank] = {FREE_WIDTH{1'b0}};
+    for (held_bank_index = 0; held_bank_index < BANKS; held_bank_index = held_bank_index + 1) begin
+      queue_markers[held_bank_index] = {FREE_WIDTH{1'b0}};
+      held_bank[held_bank_index*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] = {ACCOUNT_WIDTH{1'b0}};
       for (held_slot = 0; held_slot < QUEUE_DEPTH; held_slot = held_slot + 1) begin
-        slot_entry = queue_storage[held_bank][held_slot];
-        slot_age = held_slot[SLOT_WIDTH-1:0] - queue_head[held_bank];
-        if ({1'b0, slot_age} < queue_count[held_bank]) begin
+        slot_entry = queue_storage[held_bank_index][held_slot];
+        slot_age = held_slot[SLOT_WIDTH-1:0] - queue_head[held_bank_index];
+        if ({1'b0, slot_age} < queue_count[held_bank_index]) begin
           if (slot_entry[ENTRY_WIDTH-1]) begin
-            queue_markers[held_bank] = queue_markers[held_bank] + 1'b1;
+            queue_markers[held_bank_index] = queue_markers[held_bank_index] + 1'b1;
           end else if (slot_entry[ENTRY_WIDTH-3] == watch_set_reg &&
                        {slot_entry[MERGE_WIDTH+:BANK_ADDR_WIDTH],
-                        held_bank[BANK_INDEX_WIDTH-1:0]} == watch_account_reg) begin
-            held = held + widen_merge(slot_entry[0+:MERGE_WIDTH]);
+                        held_bank_index[BANK_INDEX_WIDTH-1:0]} == watch_account_reg) begin
+            held_bank[held_bank_index*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] =
+                held_bank[held_bank_index*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] + widen_merge(slot_entry[0+:MERGE_WIDTH]);
           end
         end
       end
+    end
+    for (held_bank_index = 0; held_bank_index < BANKS; held_bank_index = held_bank_index + 1) begin
+      held_queue = held_queue + held_bank[held_bank_index*ACCOUNT_WIDTH+:ACCOUNT_WIDTH];
+    end
+    held = held_skid + held_b + held_c + held_side + held_queue;
+  end
+
+  // STAGE ACCOUNTS
+  // The same balance kept per stage from the transfers between stages, so that each stage
+  // can be checked on its own: skid buffer, stage B, stage C, side output, bank queues.
+  reg [ACCOUNT_WIDTH-1:0] entering;
+  reg [ACCOUNT_WIDTH-1:0] into_b;
+  reg [ACCOUNT_WIDTH-1:0] into_c;
+  reg [ACCOUNT_WIDTH-1:0] admitted;
+  reg [ACCOUNT_WIDTH-1:0] side_issued;
+  reg [ACCOUNT_WIDTH-1:0] side_left;
+  reg [ACCOUNT_WIDTH-1:0] skid_balance_reg;
+  reg [ACCOUNT_WIDTH-1:0] b_balance_reg;
+  reg [ACCOUNT_WIDTH-1:0] c_balance_reg;
+  reg [ACCOUNT_WIDTH-1:0] side_balance_reg;
+  reg [BANKS*ACCOUNT_WIDTH-1:0] admitted_bank;
+  reg [BANKS*ACCOUNT_WIDTH-1:0] popped_bank;
+  reg [BANKS*ACCOUNT_WIDTH-1:0] queue_balance_reg;  // per bank
+  integer transfer_lane;
+  integer transfer_bank;
+  integer transfer_class;
+
+  always @(*) begin
+    entering = {ACCOUNT_WIDTH{1'b0}};
+    if (acc_fire && input_job[0] == watch_set_reg) begin
+      entering = skid_sum({acc_marker, acc_read_error, acc_lane_valid, acc_side, acc_bin, acc_weight},
+                          watch_account_reg);
+    end
+
+    into_b = {ACCOUNT_WIDTH{1'b0}};
+    if (dut.b_free && main_valid && main_job[0] == watch_set_reg) begin
+      into_b = skid_sum(main_data, watch_account_reg);
+    end
+
+    into_c = {ACCOUNT_WIDTH{1'b0}};
+    if (dut.c_free && dut.b_valid_reg) begin
+      into_c = held_b;
+    end
+
+    admitted = {ACCOUNT_WIDTH{1'b0}};
+    admitted_bank = {BANKS * ACCOUNT_WIDTH{1'b0}};
+    side_issued = {ACCOUNT_WIDTH{1'b0}};
+    if (dut.c_valid_reg && c_job[0] == watch_set_reg) begin
+      for (transfer_lane = 0; transfer_lane < LANES; transfer_lane = transfer_lane + 1) begin
+        if (dut.c_admit[transfer_lane] &&
+            {dut.c_addr_reg[transfer_lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
+             dut.c_bank_reg[transfer_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH]} == watch_account_reg) begin
+          transfer_bank = dut.c_bank_reg[transfer_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH];
+          admitted = admitted + widen_merge(dut.c_weight_reg[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+          admitted_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] =
+              admitted_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] +
+              widen_merge(dut.c_weight_reg[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+        end
+      end
+      for (transfer_lane = 0; transfer_lane < LANES; transfer_lane = transfer_lane + 1) begin
+        for (transfer_class = 0; transfer_class < 2; transfer_class = transfer_class + 1) begin
+          if (dut.c_done && !dut.c_marker_reg && dut.c_side_lane_reg[2*transfer_lane+transfer_class] &&
+              UNDERFLOW_ACCOUNT + transfer_class == watch_account_reg) begin
+            side_issued = side_issued + widen_merge(dut.c_weight_reg[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+          end
+        end
+      end
+    end
+
+    popped_bank = {BANKS * ACCOUNT_WIDTH{1'b0}};
+    for (transfer_bank = 0; transfer_bank < BANKS; transfer_bank = transfer_bank + 1) begin
+      if (bank_fire[transfer_bank] && !bank_marker[transfer_bank] && bank_set[transfer_bank] == watch_set_reg &&
+          {bank_addr[transfer_bank*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
+           transfer_bank[BANK_INDEX_WIDTH-1:0]} == watch_account_reg) begin
+        popped_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] =
+            widen_merge(bank_weight[transfer_bank*MERGE_WIDTH+:MERGE_WIDTH]);
+      end
+    end
+    side_left = held_side;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skid_balance_reg <= {ACCOUNT_WIDTH{1'b0}};
+      b_balance_reg <= {ACCOUNT_WIDTH{1'b0}};
+      c_balance_reg <= {ACCOUNT_WIDTH{1'b0}};
+      side_balance_reg <= {ACCOUNT_WIDTH{1'b0}};
+      queue_balance_reg <= {BANKS * ACCOUNT_WIDTH{1'b0}};
+    end else begin
+      skid_balance_reg <= skid_balance_reg + entering - into_b;
+      b_balance_reg <= b_balance_reg + into_b - into_c;
+      c_balance_reg <= c_balance_reg + into_c - admitted - side_issued;
+      side_balance_reg <= side_balance_reg + side_issued - side_left;
+      for (transfer_bank = 0; transfer_bank < BANKS; transfer_bank = transfer_bank + 1) begin
+        queue_balance_reg[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] <=
+            queue_balance_reg[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] +
+            admitted_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] -
+            popped_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH];
+      end
+    end
+  end
+
+  // The stage balances add up to the watched balance, so with every stage account the total
+  // follows.
+  reg [ACCOUNT_WIDTH-1:0] ledger;
+  integer ledger_bank;
+
+  always @(*) begin
+    ledger = skid_balance_reg + b_balance_reg + c_balance_reg + side_balance_reg;
+    for (ledger_bank = 0; ledger_bank < BANKS; ledger_bank = ledger_bank + 1) begin
+      ledger = ledger + queue_balance_reg[ledger_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH];
     end
   end
 
@@ -465,7 +588,20 @@ module csw_conflict_formal #(
 
   // CONSERVATION
   generate
-    if (CHECK_ACCOUNT != 0) begin : g_account
+    if (CHECK_ACCOUNT[0]) begin : g_account
+      assert_skid_account : assert property (@(posedge clk) !checking || skid_balance_reg == held_skid) `CSW_FORMAL_FAIL;
+      assert_b_account : assert property (@(posedge clk) !checking || b_balance_reg == held_b) `CSW_FORMAL_FAIL;
+      assert_c_account : assert property (@(posedge clk) !checking || c_balance_reg == held_c) `CSW_FORMAL_FAIL;
+      assert_side_account : assert property (@(posedge clk) !checking || side_balance_reg == held_side) `CSW_FORMAL_FAIL;
+      assert_ledger : assert property (@(posedge clk) !checking || balance_reg == ledger) `CSW_FORMAL_FAIL;
+    end
+    if (CHECK_ACCOUNT[1]) begin : g_queue_account
+      for (queue = 0; queue < BANKS; queue = queue + 1) begin : g_bank
+        assert_queue_account : assert property (@(posedge clk) !checking ||
+            queue_balance_reg[queue*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] == held_bank[queue*ACCOUNT_WIDTH+:ACCOUNT_WIDTH]) `CSW_FORMAL_FAIL;
+      end
+    end
+    if (CHECK_ACCOUNT[2]) begin : g_total
       assert_conserved : assert property (@(posedge clk) !checking || balance_reg == held) `CSW_FORMAL_FAIL;
     end
   endgenerate
