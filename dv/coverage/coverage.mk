@@ -13,7 +13,8 @@ coverage:
 	@mkdir -p $(COV_DIR)/logs $(COV_DIR)/data $(COV_DIR)/results
 	@$(MAKE) --no-print-directory -n LOG_DIR=$(COV_DIR)/logs $(addprefix test-,$(TESTS)) \
 	  > $(COV_DIR)/dry_run.txt
-	@$(PYTHON) dv/coverage/plan.py $(COV_DIR)/dry_run.txt $(COV_DIR) --expect $(words $(TESTS))
+	@$(PYTHON) dv/coverage/plan.py $(COV_DIR)/dry_run.txt $(COV_DIR) --expect $(words $(TESTS)) \
+	  --random-init-form "$(call sim_random_init,SEED,MODULE)"
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(COV_DIR)/runs.mk all \
 	  COV_BUILD=dv/coverage/build.sh COV_RUN=dv/coverage/run_test.sh \
 	  COV_RUNTIME=$(COV_DIR)/runtime/stamp "COV_SCRIPTS=$(COV_SCRIPTS)"

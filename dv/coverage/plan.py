@@ -31,12 +31,29 @@ def read_commands(path):
     return commands
 
 
-def split_arguments(words):
+def random_init_patterns(form):
+    """Word patterns of the simulator's random-initial-state option, from its make function
+    called with the placeholders SEED and MODULE."""
+    patterns = []
+    for word in form.split():
+        pattern = re.escape(word).replace("SEED", r"\S+").replace("MODULE", r"\S+")
+        patterns.append(re.compile("^" + pattern + "$"))
+    return patterns
+
+
+def split_arguments(words, init_patterns):
     compile_args = []
     run_args = []
     index = 0
     while index < len(words):
         word = words[index]
+        count = len(init_patterns)
+        if count and index + count <= len(words) and all(
+                pattern.match(words[index + offset]) for offset, pattern in enumerate(init_patterns)):
+            # Verilator's own form of a random initial state
+            run_args.append("+verilator+rand+reset+2")
+            index += count
+            continue
         if word == "-f":
             compile_args += [word, words[index + 1]]
             index += 2
@@ -84,7 +101,10 @@ def main():
     parser.add_argument("dry_run")
     parser.add_argument("out_dir")
     parser.add_argument("--expect", type=int, required=True, help="number of tests in make test")
+    parser.add_argument("--random-init-form", default="",
+                        help="the random-initial-state option with placeholders SEED and MODULE")
     options = parser.parse_args()
+    init_patterns = random_init_patterns(options.random_init_form)
 
     commands = read_commands(options.dry_run)
     if len(commands) != options.expect:
@@ -93,7 +113,7 @@ def main():
     builds = {}
     tests = []
     for name, seed, top, words in commands:
-        compile_args, run_args = split_arguments(words)
+        compile_args, run_args = split_arguments(words, init_patterns)
         label, build = build_label(name, compile_args)
         builds.setdefault(label, (top, compile_args, build))
         tests.append((name, label, build, seed, run_args))
