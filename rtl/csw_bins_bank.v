@@ -39,8 +39,10 @@ module csw_bins_bank #(
   localparam SUM_WIDTH = BIN_WIDTH + 1;
   localparam [BIN_WIDTH-1:0] BIN_MAX = {1'b0, {(BIN_WIDTH - 1) {1'b1}}};
   localparam [BIN_WIDTH-1:0] BIN_MIN = {1'b1, {(BIN_WIDTH - 1) {1'b0}}};
-  localparam LOW_WIDTH = BIN_WIDTH / 2;
-  localparam HIGH_WIDTH = SUM_WIDTH - LOW_WIDTH;
+  localparam LOW_WIDTH = BIN_WIDTH / 3;
+  localparam MIDDLE_WIDTH = BIN_WIDTH / 3;
+  localparam UPPER_WIDTH = SUM_WIDTH - LOW_WIDTH;
+  localparam HIGH_WIDTH = UPPER_WIDTH - MIDDLE_WIDTH;
 
   // STAGE 1, RAM READ
   reg read_valid_reg;
@@ -65,7 +67,8 @@ module csw_bins_bank #(
   reg add_set_reg;
   reg [ADDR_WIDTH-1:0] add_addr_reg;
   reg [WEIGHT_WIDTH-1:0] add_weight_reg;
-  reg [HIGH_WIDTH-1:0] add_weight_carried_reg;  // upper weight half plus one
+  reg [MIDDLE_WIDTH:0] add_middle_carried_reg;  // middle weight part plus one, with carry
+  reg [HIGH_WIDTH-1:0] add_high_carried_reg;  // high weight part plus one
   reg add_take_sum_reg;  // the update one ahead writes this bin, unclamped
   reg add_take_limit_reg;  // the update one ahead writes this bin, clamped
   reg add_far_hit_reg;  // an update two or three ahead wrote it, none one ahead
@@ -106,9 +109,9 @@ module csw_bins_bank #(
   wire [BIN_WIDTH-1:0] write_limit = write_negative_reg ? BIN_MIN : BIN_MAX;
   wire [BIN_WIDTH-1:0] write_value = write_clamp_reg ? write_limit : write_sum_reg;
 
-  // UPPER WEIGHT HALF
-  // The weight is wider than the lower half in both builds.
-  wire [HIGH_WIDTH-1:0] access_weight_high = {
+  // UPPER WEIGHT PARTS
+  // The weight is wider than the low part in both builds.
+  wire [UPPER_WIDTH-1:0] access_weight_upper = {
     {(SUM_WIDTH - WEIGHT_WIDTH) {access_weight_reg[WEIGHT_WIDTH-1]}},
     access_weight_reg[WEIGHT_WIDTH-1:LOW_WIDTH]
   };
@@ -161,7 +164,10 @@ module csw_bins_bank #(
   end
 
   always @(posedge clk) begin
-    add_weight_carried_reg <= access_weight_high + {{(HIGH_WIDTH - 1) {1'b0}}, 1'b1};
+    add_middle_carried_reg <= {1'b0, access_weight_upper[MIDDLE_WIDTH-1:0]} +
+        {{MIDDLE_WIDTH{1'b0}}, 1'b1};
+    add_high_carried_reg <= access_weight_upper[UPPER_WIDTH-1:MIDDLE_WIDTH] +
+        {{(HIGH_WIDTH - 1) {1'b0}}, 1'b1};
   end
 
   // FORWARDING SELECT
@@ -193,22 +199,37 @@ module csw_bins_bank #(
   };
 
   // CARRY-SELECT ADD
-  // The upper half is added for both carries while the lower half ripples,
-  // so the loop holds about half of a 49-bit carry chain. The weight for a
-  // carry in is formed a stage early, and the carry picks the upper sum by
-  // AND-OR rather than a select. Both keep synthesis from sharing one adder
-  // behind a select of its operands, which rebuilds the full chain.
-  wire [ LOW_WIDTH:0] add_low = {1'b0, add_operand[LOW_WIDTH-1:0]} +
+  // The sum is split into a low, a middle and a high part. The low part
+  // ripples while the other two are added for both carries, and the carry
+  // out of each part picks the next. The loop then holds a third of the
+  // 49-bit carry chain. The weights for a carry in are formed a stage early,
+  // and the carries pick by AND-OR rather than a select. Both keep synthesis
+  // from sharing one adder behind a select of its operands, which rebuilds
+  // the full chain.
+  wire [LOW_WIDTH:0] add_low = {1'b0, add_operand[LOW_WIDTH-1:0]} +
       {1'b0, add_weight_wide[LOW_WIDTH-1:0]};
+  wire add_low_carry = add_low[LOW_WIDTH];
+
+  wire [MIDDLE_WIDTH-1:0] add_operand_middle = add_operand[LOW_WIDTH+:MIDDLE_WIDTH];
+  wire [MIDDLE_WIDTH:0] add_middle_carry_clear = {1'b0, add_operand_middle} +
+      {1'b0, add_weight_wide[LOW_WIDTH+:MIDDLE_WIDTH]};
+  wire [MIDDLE_WIDTH:0] add_middle_carry_set = {1'b0, add_operand_middle} + add_middle_carried_reg;
+  wire [MIDDLE_WIDTH-1:0] add_middle =
+      ({MIDDLE_WIDTH{add_low_carry}} & add_middle_carry_set[MIDDLE_WIDTH-1:0]) |
+      ({MIDDLE_WIDTH{!add_low_carry}} & add_middle_carry_clear[MIDDLE_WIDTH-1:0]);
+  wire add_middle_carry = add_middle_carry_clear[MIDDLE_WIDTH] ||
+      (add_low_carry && add_middle_carry_set[MIDDLE_WIDTH]);
+
   wire [HIGH_WIDTH-1:0] add_operand_high = {
-    add_operand[BIN_WIDTH-1], add_operand[BIN_WIDTH-1:LOW_WIDTH]
+    add_operand[BIN_WIDTH-1], add_operand[BIN_WIDTH-1:LOW_WIDTH+MIDDLE_WIDTH]
   };
-  wire [HIGH_WIDTH-1:0] add_weight_high = add_weight_wide[SUM_WIDTH-1:LOW_WIDTH];
-  wire [HIGH_WIDTH-1:0] add_high_carry_clear = add_operand_high + add_weight_high;
-  wire [HIGH_WIDTH-1:0] add_high_carry_set = add_operand_high + add_weight_carried_reg;
-  wire [HIGH_WIDTH-1:0] add_high = ({HIGH_WIDTH{add_low[LOW_WIDTH]}} & add_high_carry_set) |
-      ({HIGH_WIDTH{!add_low[LOW_WIDTH]}} & add_high_carry_clear);
-  wire [SUM_WIDTH-1:0] add_sum = {add_high, add_low[LOW_WIDTH-1:0]};
+  wire [HIGH_WIDTH-1:0] add_high_carry_clear = add_operand_high +
+      add_weight_wide[SUM_WIDTH-1:LOW_WIDTH+MIDDLE_WIDTH];
+  wire [HIGH_WIDTH-1:0] add_high_carry_set = add_operand_high + add_high_carried_reg;
+  wire [HIGH_WIDTH-1:0] add_high = ({HIGH_WIDTH{add_middle_carry}} & add_high_carry_set) |
+      ({HIGH_WIDTH{!add_middle_carry}} & add_high_carry_clear);
+
+  wire [SUM_WIDTH-1:0] add_sum = {add_high, add_middle, add_low[LOW_WIDTH-1:0]};
   wire add_clamp = (add_sum[SUM_WIDTH-1] != add_sum[SUM_WIDTH-2]);
 
   // FORWARDING REGISTERS
