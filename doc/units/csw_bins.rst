@@ -68,11 +68,12 @@ the write stage applies the clamp. An update that hits the one ahead of it
 takes that update's sum or, if it clamped, the limit of its sign. The
 operand selects are registered one-hot in cycle 2 (sum, limit, forward
 value, RAM of set 0, RAM of set 1), so the operand is an AND-OR of
-registers. The add is split at bit 24. The lower half ripples while the
-upper half is added twice, once with the weight and once with the weight
-plus one (formed in cycle 2), and the carry out of the lower half selects
-one. The one-cycle loop from the write stage back into the add is therefore
-the operand AND-OR, a 24-bit add and the carry select.
+registers. The 49-bit add is split into parts of 16, 16 and 17 bits. The
+low part ripples while the middle and high parts are added twice, once with
+the weight and once with the weight plus one (formed in cycle 2), and the
+carry out of each part picks the next part's sum. The one-cycle loop from
+the write stage back into the add is therefore the operand AND-OR, a 16-bit
+add and two carry selects.
 
 A sum outside the 48-bit signed range is clamped to -2^47 or 2^47 - 1 and the
 set's overflow flag is set. Clamping is applied at each update, so a later
