@@ -326,8 +326,9 @@ same bin, spacing 1 to 5     private spacing, random, hot-sweep, throughput,
 sibling bin, spacing 1 to 5  private spacing, back-to-back, pipeline-full,
                              hist-private, hist-hazard, spectral-random
 after flush, spacing 1 to 5  private flush-race, hot-sweep, random, hist-sweep
-threshold vs end flush       offset 2 only, private flush-race
-threshold vs sweep           never
+threshold vs end flush       offsets 2 to 5, private end-race (offset 2 also
+                             in flush-race)
+threshold vs sweep           offsets 1 to 5, private sweep-race
 sweep pass dropped           private back-to-back, model-flush-then-sibling,
                              hist-sweep
 sweep takes a pixel slot     private flush-race, hot-sweep, back-to-back,
@@ -340,15 +341,14 @@ lane was held by a full queue and no marker waited for room. Those three
 points are hit in the conflict unit tests only, whose bank side drops
 ``bank_ready`` at random.
 
-No test crosses the threshold near a sweep flush of the same word. The flush
-race test uses sweep periods of 1, 3 and 5 cycles, and these flush the word
-long before its 64 precharge beats bring it near 2^22. A test that hits the
-point needs a period longer than the precharge (100 cycles, say), the
-precharge placed just after a sweep pass, and the crossing beat moved over the
-period one cycle at a time. The end flush offsets 3 to 5 need 1 to 3 lower
-dirty words, or idle cycles, between the crossing beat and the marker. The
-flush race test now puts the crossing beat just ahead of the marker on the
-lowest dirty word, which gives offset 2 only.
+The two race points need their own stimulus. ``sweep-race`` charges a bin
+to just under 2^22 right after a sweep pass (period 161 cycles) and moves the
+crossing beat over the period one cycle at a time, so a sweep flush of the
+word follows the crossing at every offset from 1 to 5. ``end-race`` puts 0 to
+4 idle cycles or lower dirty words between the crossing beat and the marker,
+for end-flush offsets 2 to 5. An offset of 1 before the end flush cannot
+occur, because the marker takes a cycle. Both tests fail when an offset is
+never met.
 
 Both cover modules pass Verilator 5.052 lint with ``--timing``, ``--assert``
 and ``--coverage-user``. The conflict unit bench (replay scenario) and the

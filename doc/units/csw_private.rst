@@ -163,9 +163,10 @@ Test                            Case
 ``spacing``                     same-bin and sibling-bin pairs at spacing 1 to
                                 8, with bubbles or other words between, also
                                 across the threshold
-``flush-race``                  a threshold crossing at every offset from a
-                                sweep read or the end flush
-``sweep-race``, ``end-race``    a crossing 1 to 5 cycles ahead of a sweep flush, 2 to 5 ahead of the end flush
+``flush-race``                  threshold crossings beside short sweep periods
+                                and just ahead of the end flush
+``sweep-race``, ``end-race``    a crossing 1 to 5 cycles ahead of a sweep flush,
+                                and 2 to 5 ahead of the end flush
 ``hot-sweep``                   a hot bin crossing its threshold with the sweep
                                 off and during short sweep periods
 ``pipeline-full``               sweep and end flush with the output stalled
