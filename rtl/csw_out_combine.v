@@ -29,8 +29,16 @@ module csw_out_combine #(
   localparam [ACC_WIDTH-1:0] ROUND = {
     {(ACC_WIDTH - ROUND_SHIFT) {1'b0}}, 1'b1, {(ROUND_SHIFT - 1) {1'b0}}
   };
-  localparam REAL_ROWS = TWIDDLE_WIDTH + 1;  // one row per twiddle bit, sign correction
+  localparam REAL_ROWS = TWIDDLE_WIDTH + 1;  // one row per twiddle bit, constant
   localparam IMAG_ROWS = TWIDDLE_WIDTH + 2;  // and Y itself
+  localparam [ACC_WIDTH-1:0] ROW_SIGNS = {
+    {(ACC_WIDTH - TWIDDLE_WIDTH - Y_WIDTH + 1) {1'b0}}, {TWIDDLE_WIDTH{1'b1}}, {(Y_WIDTH - 1) {1'b0}}
+  };
+  localparam [ACC_WIDTH-1:0] Y_SIGN = {
+    {(ACC_WIDTH - Y_WIDTH) {1'b0}}, 1'b1, {(Y_WIDTH - 1) {1'b0}}
+  };
+  localparam [ACC_WIDTH-1:0] REAL_CONSTANT = -ROW_SIGNS;
+  localparam [ACC_WIDTH-1:0] IMAG_CONSTANT = -(ROW_SIGNS + Y_SIGN);
   localparam GROUP_ROWS = 2 * WORDS_PER_BEAT;
   localparam LOW_WIDTH = 27;  // final add, low part
   localparam HIGH_WIDTH = ACC_WIDTH - LOW_WIDTH;
@@ -107,6 +115,12 @@ module csw_out_combine #(
   // resolved only after the pair sums. Every sum is taken modulo
   // 2^ACC_WIDTH, which holds every true value. The imaginary part is formed
   // negated as Y * ~S + Y, so that the accumulators only ever add.
+  //
+  // A row is not sign-extended. Its sign bit is inverted and 2^28 of the
+  // row's weight is taken off in one constant row, which keeps the fan-out
+  // of the sign of Y to one gate a row. The twiddle sign bit weighs -2^18,
+  // so its row is ~Y << 18 with a correction of 2^18, which fits in the
+  // zero low bits of the constant.
   wire [ACC_WIDTH-1:0] real_save[0:WORDS_PER_BEAT-1];
   wire [ACC_WIDTH-1:0] real_carry[0:WORDS_PER_BEAT-1];
   wire [ACC_WIDTH-1:0] imag_save[0:WORDS_PER_BEAT-1];
@@ -115,35 +129,39 @@ module csw_out_combine #(
   genvar bit_index;
   generate
     for (word = 0; word < WORDS_PER_BEAT; word = word + 1) begin : g_product
-      wire [ACC_WIDTH-1:0] y_cosine = {
-        {(ACC_WIDTH - Y_WIDTH) {y_cosine_reg[word][Y_WIDTH-1]}}, y_cosine_reg[word]
-      };
-      wire [ACC_WIDTH-1:0] y_sine = {
-        {(ACC_WIDTH - Y_WIDTH) {y_sine_reg[word][Y_WIDTH-1]}}, y_sine_reg[word]
-      };
       wire [TWIDDLE_WIDTH-1:0] sine_inverted = ~sine[word];
       wire [REAL_ROWS*ACC_WIDTH-1:0] real_rows;
       wire [IMAG_ROWS*ACC_WIDTH-1:0] imag_rows;
 
-      // The twiddle sign bit weighs -2^18, so its row is -Y << 18, written
-      // as ~Y << 18 plus a correction of 2^18.
-      for (bit_index = 0; bit_index < TWIDDLE_WIDTH - 1; bit_index = bit_index + 1) begin : g_row
-        assign real_rows[bit_index*ACC_WIDTH+:ACC_WIDTH] =
-            cosine[word][bit_index] ? (y_cosine << bit_index) : {ACC_WIDTH{1'b0}};
-        assign imag_rows[bit_index*ACC_WIDTH+:ACC_WIDTH] =
-            sine_inverted[bit_index] ? (y_sine << bit_index) : {ACC_WIDTH{1'b0}};
+      for (bit_index = 0; bit_index < TWIDDLE_WIDTH; bit_index = bit_index + 1) begin : g_row
+        wire [Y_WIDTH-1:0] real_part;
+        wire [Y_WIDTH-1:0] imag_part;
+
+        if (bit_index < TWIDDLE_WIDTH - 1) begin : g_plain
+          assign real_part = cosine[word][bit_index] ? y_cosine_reg[word] : {Y_WIDTH{1'b0}};
+          assign imag_part = sine_inverted[bit_index] ? y_sine_reg[word] : {Y_WIDTH{1'b0}};
+        end else begin : g_sign
+          assign real_part = cosine[word][bit_index] ? ~y_cosine_reg[word] : {Y_WIDTH{1'b0}};
+          assign imag_part = sine_inverted[bit_index] ? ~y_sine_reg[word] : {Y_WIDTH{1'b0}};
+        end
+
+        assign real_rows[bit_index*ACC_WIDTH+:ACC_WIDTH] = {
+          {(ACC_WIDTH - Y_WIDTH) {1'b0}}, ~real_part[Y_WIDTH-1], real_part[Y_WIDTH-2:0]
+        } << bit_index;
+        assign imag_rows[bit_index*ACC_WIDTH+:ACC_WIDTH] = {
+          {(ACC_WIDTH - Y_WIDTH) {1'b0}}, ~imag_part[Y_WIDTH-1], imag_part[Y_WIDTH-2:0]
+        } << bit_index;
       end
-      assign real_rows[(TWIDDLE_WIDTH-1)*ACC_WIDTH+:ACC_WIDTH] = cosine[word][TWIDDLE_WIDTH-1] ?
-          (~y_cosine << (TWIDDLE_WIDTH - 1)) : {ACC_WIDTH{1'b0}};
-      assign imag_rows[(TWIDDLE_WIDTH-1)*ACC_WIDTH+:ACC_WIDTH] = sine_inverted[TWIDDLE_WIDTH-1] ?
-          (~y_sine << (TWIDDLE_WIDTH - 1)) : {ACC_WIDTH{1'b0}};
-      assign real_rows[TWIDDLE_WIDTH*ACC_WIDTH+:ACC_WIDTH] = {
-        {(ACC_WIDTH - TWIDDLE_WIDTH) {1'b0}}, cosine[word][TWIDDLE_WIDTH-1], {(TWIDDLE_WIDTH - 1) {1'b0}}
+
+      assign real_rows[TWIDDLE_WIDTH*ACC_WIDTH+:ACC_WIDTH] = REAL_CONSTANT | ({
+        {(ACC_WIDTH - 1) {1'b0}}, cosine[word][TWIDDLE_WIDTH-1]
+      } << (TWIDDLE_WIDTH - 1));
+      assign imag_rows[TWIDDLE_WIDTH*ACC_WIDTH+:ACC_WIDTH] = IMAG_CONSTANT | ({
+        {(ACC_WIDTH - 1) {1'b0}}, sine_inverted[TWIDDLE_WIDTH-1]
+      } << (TWIDDLE_WIDTH - 1));
+      assign imag_rows[(TWIDDLE_WIDTH+1)*ACC_WIDTH+:ACC_WIDTH] = {
+        {(ACC_WIDTH - Y_WIDTH) {1'b0}}, ~y_sine_reg[word][Y_WIDTH-1], y_sine_reg[word][Y_WIDTH-2:0]
       };
-      assign imag_rows[TWIDDLE_WIDTH*ACC_WIDTH+:ACC_WIDTH] = {
-        {(ACC_WIDTH - TWIDDLE_WIDTH) {1'b0}}, sine_inverted[TWIDDLE_WIDTH-1], {(TWIDDLE_WIDTH - 1) {1'b0}}
-      };
-      assign imag_rows[(TWIDDLE_WIDTH+1)*ACC_WIDTH+:ACC_WIDTH] = y_sine;
 
       csw_out_csa #(
           .WIDTH(ACC_WIDTH),
