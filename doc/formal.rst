@@ -1,19 +1,33 @@
 Formal proofs
 =============
 
-We prove the private bin unit at small size with SymbiYosys. The harness
-(``formal/csw_private_formal.sv``) instantiates csw_private with two lanes,
-eight private bins and sixteen shared bins, leaves every input free under the
-rules below, and keeps ghost accounts of every weight. Each property is a
+We prove the private bin, conflict and shared bin units at small size with
+SymbiYosys. Each harness instantiates its unit, leaves every input free under
+the rules below, and keeps ghost accounts of every weight. Each property is a
 clocked ``assert property`` of one expression, the only form the open flow
 proves, so the same file runs unchanged in the simulator.
 
-``make formal`` runs every task listed in ``formal/formal.mk``. A task passes
-only when SymbiYosys reports PASS. A failed assertion, an elaboration error or
-the 300-second time-out of a task fails the target.
+=====================================  ==========================================
+Harness                                Unit and size
+=====================================  ==========================================
+``formal/csw_private_formal.sv``       csw_private, 2 lanes, 8 private bins,
+                                       16 shared bins
+``formal/csw_conflict_formal.sv``      csw_conflict, 2 lanes, 2 banks, 8 shared
+                                       bins
+``formal/csw_bins_formal.sv``          csw_bins, 2 lanes, 2 banks, 8 shared bins,
+                                       64-bit data bus
+=====================================  ==========================================
+
+``make formal`` runs every task listed in ``formal/formal.mk``, in parallel.
+A task passes only when SymbiYosys reports PASS. A failed assertion, an
+elaboration error or the 300-second time-out of a task fails the target. On
+eight cores the whole target took about 110 s.
+
+Private bin unit
+----------------
 
 Accounts
---------
+~~~~~~~~
 
 The harness keeps one account per private bin and one per side bin
 (underflow, overflow):
@@ -31,32 +45,32 @@ stage 3, the flush tree at stages 4 and 5, direct and side updates in the op
 pipeline, and the entries of the output FIFO.
 
 Properties
-----------
+~~~~~~~~~~
 
-=======================  ==================================================  ============
-Property                 Meaning                                             Task
-=======================  ==================================================  ============
-``assert_job_complete``  when a marker leaves, every weight that entered     job
-                         before it has left, exactly once (one marker is
-                         picked freely by ``watch_start``)
-``assert_marker_empty``  a marker beat carries no lanes                      job
-``assert_race_older``    a word flush takes the sum of a pixel op one        job
-                         stage ahead on the same word
-``assert_race_younger``  a pixel op one stage behind a word flush on the     job
-                         same word starts again from 0
-``assert_marker_order``  at most eight markers are inside the unit           job
-``assert_progress``      with ``acc_ready`` high, a waiting marker leaves    job
-                         within 24 cycles
-``assert_conserved``     every cycle, ``entered`` equals ``left`` plus what  held
-                         the unit holds, per bin
-``assert_init_quiet``,   supporting invariants: nothing moves during the     job, held
-``assert_range``,        clear after reset, stored values stay below the
+=========================  ==================================================  ============
+Property                   Meaning                                             Task
+=========================  ==================================================  ============
+``assert_job_complete``    when a marker leaves, every weight that entered     job
+                           before it has left, exactly once (one marker is
+                           picked freely by ``watch_start``)
+``assert_marker_empty``    a marker beat carries no lanes                      job
+``assert_race_older``      a word flush takes the sum of a pixel op one        job
+                           stage ahead on the same word
+``assert_race_younger``    a pixel op one stage behind a word flush on the     job
+                           same word starts again from 0
+``assert_marker_order``    at most eight markers are inside the unit           job
+``assert_progress``        with ``acc_ready`` high, a waiting marker leaves    job
+                           within 24 cycles
+``assert_conserved``       every cycle, ``entered`` equals ``left`` plus what  held
+                           the unit holds, per bin
+``assert_init_quiet``,     supporting invariants: nothing moves during the     job, held
+``assert_range``,          clear after reset, stored values stay below the
 ``assert_fifo_pointers``,  threshold, FIFO pointers agree with the level, and
-``assert_credits``       the output credits never overbook the FIFO
-=======================  ==================================================  ============
+``assert_credits``         the output credits never overbook the FIFO
+=========================  ==================================================  ============
 
 Input rules
------------
+~~~~~~~~~~~
 
 * Reset is asserted in the first cycle and may return in any later cycle.
 * ``upd_*`` holds valid and payload stable until accepted.
@@ -69,13 +83,14 @@ Input rules
   shows in the low bits.
 
 Results
--------
+~~~~~~~
 
 =========  ===========================  =====  ============  ======================
 Task       Engine                       Depth  Run time      Result
 =========  ===========================  =====  ============  ======================
 job        abc bmc3                     14     about 10 s    pass (bounded)
 held       smtbmc yices                 12     over 6 min    undecided at step 9
+held       abc pdr                      none   over 5 min    undecided
 =========  ===========================  =====  ============  ======================
 
 Both tasks are bounded model checks. Reset and the clear of the four private
@@ -87,23 +102,231 @@ within four minutes.
 The held task is kept in ``formal/csw_private.sby`` but is not part of
 ``make formal``. Steps 0 to 8 pass, but step 8, the first cycle in which a
 pixel op can write back, alone took about four and a half minutes, and step 9
-had no result after six. It runs with ``make formal-extra``, where its
-300-second time-out makes it fail.
+had no result after six. Property directed reachability (abc pdr) on the
+same narrowed harness, with weights of -1, 0 and +1 and 10-bit accounts, did
+not finish within five minutes either. It runs with ``make formal-extra``,
+where its 300-second time-out makes it fail.
 
 What is left out
-----------------
+~~~~~~~~~~~~~~~~
 
 * No unbounded proof. k-induction was not tried to the end, and the
   per-cycle account that it needs did not close even as a bounded check.
+  The bounded job task is kept at depth 14, the deepest that finished.
 * The threshold flush is never reached. With weights of magnitude 1 a bin
   needs 2^22 updates to cross the threshold, far beyond any depth here.
 * The progress bound of 24 cycles cannot be violated within depth 14, so
   ``assert_progress`` is checked but not yet shown.
-* csw_conflict (conservation per set and bin, order of entries and markers
-  per bank, markers entering every bank in one cycle) and csw_bins (the value
-  after drain and forwarding at every spacing) have no harness yet. Both
-  elaborate at their small sizes (LANES 2, BANKS 2, SHARED_BINS 8).
-* The properties have not yet been run in the simulator. Without ``FORMAL``
-  the harness passes Verilator's lint, and its assumptions become assertions
-  there, but it still needs a testbench that drives inputs within the rules
-  above.
+* k-induction of the held task at depth 2 (smtbmc yices) returned a
+  counterexample to induction on ``assert_race_older`` and
+  ``assert_init_quiet`` from an unreachable state, so the lane pipeline needs
+  further supporting invariants before induction can close. They were not
+  written.
+
+Conflict unit
+-------------
+
+The harness watches one account, chosen freely at the start of the proof
+(``watch_set``, ``watch_account``) and fixed for the run. The accounts are
+the eight shared bins and the two side bins of each set.
+
+* A value lane of a data beat accepted on ``acc_*`` adds its weight to the
+  account of its bin, and a side lane to its side bin. The set is the parity
+  of the markers accepted before the beat.
+* An entry taken from ``bank_*`` takes its weight off bin
+  ``{bank_addr, bank}`` of its ``bank_set``, and a side update on
+  ``side_*`` takes its weight off its side bin of ``side_set``.
+* What the unit holds is split by stage: the skid buffer (both entries),
+  the head lanes of stage B as carry-save pairs, the lanes of stage C not yet
+  admitted and its side lanes, the side output register, and the occupied
+  slots of each bank queue. The set of a stage follows from the set bit and
+  the markers ahead of it.
+
+Besides the total balance, the harness keeps one balance per stage, moved by
+the transfers between stages (skid to B, B to C, C to the queues and to the
+side output, queue to bank output). Each stage balance must equal what that
+stage holds, and the stage balances must add up to the total. The harness
+also counts markers accepted at the input, pushed at stage C and popped by
+each bank.
+
+Properties
+~~~~~~~~~~
+
+==========================  ================================================  ==========
+Property                    Meaning                                           Tasks
+==========================  ================================================  ==========
+``assert_conserved``        every cycle, the watched balance (entered minus   account
+                            left) equals what the unit holds
+``assert_skid_account``     the skid buffer balance equals what it holds      skid
+``assert_b_account``        the same for stage B                              b
+``assert_c_account``        the same for stage C                              c
+``assert_side_account``     the same for the side output register             side
+``assert_ledger``           the stage balances add up to the total            ledger
+``assert_queue_account``    per bank, the queue balance equals the queued     queues
+                            weights
+``assert_markers_aligned``  per bank, markers popped plus markers in the      all but
+                            queue equal the markers pushed at stage C, so a   account
+                            marker enters every queue in the same cycle
+``assert_set_order``        an entry or marker at a bank output carries the   all but
+                            set of the job after the markers that bank has    account
+                            popped, and a side update the set of the job
+                            after the markers pushed
+``assert_jobs_in_flight``   the markers in the skid buffer and stages B and   all but
+                            C account for every marker accepted but not yet   account
+                            pushed
+``assert_stages``,          supporting invariants: stage contents (markers    every task
+``assert_queues``           carry no lanes, one side class per lane and one
+                            lane per class, rank masks that match the
+                            banks), queue pointers, and set bits in every
+                            queue that change only after a marker
+==========================  ================================================  ==========
+
+The account task checks every property above except the order group, which
+is proved on its own. The stage holdings add up to what the unit holds, so
+once every stage account and the ledger hold, ``assert_conserved`` follows.
+
+Together, ``assert_set_order`` and the accounts mean that no entry of a job
+leaves a bank after that bank's marker of the job, unless it is held back by
+two whole jobs of the same set. That case is not excluded here.
+
+Input rules
+~~~~~~~~~~~
+
+* Reset is asserted in the first cycle and may return in any later cycle.
+* A lane carries at most one side bit. ``acc_valid`` and the payload may
+  change while not accepted, and ``bank_ready`` is free in every cycle.
+* In every task but order, the weights are -1, 0 and +1 and the balances
+  are 4 bits wide, compared modulo 16. The order task leaves the weights
+  free at 25 bits.
+
+Results
+~~~~~~~
+
+=======  ==============  ============  ===========  =================
+Task     Engine          Depth         Run time     Result
+=======  ==============  ============  ===========  =================
+order    smtbmc yices    k-induction   about 2 min  pass (unbounded)
+skid     smtbmc yices    k-induction   about 2 min  pass (unbounded)
+b        smtbmc yices    k-induction   about 2 min  pass (unbounded)
+c        smtbmc yices    k-induction   about 3 min  pass (unbounded)
+side     smtbmc yices    k-induction   about 2 min  pass (unbounded)
+account  abc bmc3        8             about 45 s   pass (bounded)
+ledger   smtbmc yices    k-induction   over 5 min   undecided
+queues   smtbmc yices    k-induction   over 5 min   undecided
+=======  ==============  ============  ===========  =================
+
+The order properties and the accounts of the skid buffer, stages B and C and
+the side output are proved for every reachable state, each by k-induction of
+depth 2 in a task of its own. Run times are those of the tasks running in
+parallel on eight cores. Together in one task the induction step did not
+finish within five minutes.
+
+The bank queue accounts and the ledger are not proved unbounded. Their
+induction steps did not finish within five minutes, and neither did property
+directed reachability (abc pdr) on the whole harness. Both tasks run with
+``make formal-extra`` and fail by time-out. The total balance is therefore
+proved only to depth 8. ``acc_ready`` rises two cycles after reset and a beat
+without conflict reaches a bank output four cycles after it is accepted, so
+depth 8 covers one or two beats from input to bank output and never fills a
+queue. At depth 9 the last step alone took over 90 s, and with free 26-bit
+weights the account task reached only depth 5 in four minutes.
+
+What is left out
+~~~~~~~~~~~~~~~~
+
+* No unbounded proof of the bank queue accounts, so no unbounded proof of the
+  total balance. A full queue is reached only in simulation.
+* The stage B zero test is proved only on the low 4 bits of the sums of
+  small weights. The simulation below runs it on full-scale weights.
+* Read-error bits and the progress of stage C are not checked.
+
+Shared bin unit
+---------------
+
+The harness (``formal/csw_bins_formal.sv``) instantiates csw_bins with two
+lanes, two banks, eight shared bins and a 64-bit data bus, so every RAM takes
+the flop path of the RAM wrapper. It keeps a reference value per set and bin
+(and per side bin): every entry taken on ``bank_*`` and every side update adds
+its weight, and a read returns the value and clears it. Three cycles after
+each read, ``rd_data`` must equal the reference value captured at the read.
+
+Properties
+~~~~~~~~~~
+
+======================  ==================================================  =======
+Property                Meaning                                             Task
+======================  ==================================================  =======
+``assert_read_valid``   ``rd_data_valid`` follows ``rd_valid`` by exactly   value
+                        three cycles
+``assert_read_value``   a read returns the sum of the set's updates to the  value
+                        bin since it was last read (0 after init)
+``assert_drained``      ``set_drained`` is high only after every bank has   value
+                        taken the set's marker
+``assert_no_clamp``     no overflow flag within the proof                   value
+``cover_read``          a read returns a bin that holds updates             reach
+======================  ==================================================  =======
+
+Input rules
+~~~~~~~~~~~
+
+* Reset is asserted in the first cycle and may return in any later cycle.
+* Weights are -1, 0 and +1, so no bin reaches the clamp, and the reference
+  values are 8 bits wide.
+* A bank takes no entry or marker of a set after its marker of that set,
+  until the set is released. A side update comes only after ``init_done``
+  and before any bank has taken its set's marker.
+* A read or a release addresses a set with ``set_drained`` high, and a read
+  of the side bins addresses bin 0 or 1.
+* Entries may arrive in any cycle on any bank, so every spacing of updates
+  to one bin, back to back included, is within the proof.
+
+Results
+~~~~~~~
+
+=======  ============  =====  ===========  ==============
+Task     Engine        Depth  Run time     Result
+=======  ============  =====  ===========  ==============
+value    abc bmc3      19     about 3 min  pass (bounded)
+reach    smtbmc yices  20     about 15 s   reached
+=======  ============  =====  ===========  ==============
+
+Reset and the clear of four addresses take the first five cycles. The
+earliest read of a drained set is in cycle 12 and its data in cycle 15, so
+depth 19 covers a job of up to about seven cycles of entries followed by
+reads of its bins. The reach task shows such a read within depth 20.
+
+What is left out
+~~~~~~~~~~~~~~~~
+
+* No unbounded proof. Clamping, the overflow and read-error flags, and the
+  combination of accumulation into one set with readout of the other over
+  more than one job are not reached within the depth.
+
+Simulation of the harnesses
+---------------------------
+
+Each harness also runs in the simulator on random legal inputs for 20,000
+cycles, with the same properties (``make formal-sim``, and the tests
+``formal-sim-private``, ``formal-sim-conflict`` and ``formal-sim-bins`` in
+``make test``). A
+property that fails is counted in the harness, and the testbench reports FAIL
+when the count is not zero.
+
+* ``formal/csw_private_sim_tb.sv`` drives one private harness with the per-
+  cycle account switched on, random resets, job pushes, markers and
+  ``acc_ready`` from 10% to 100%, and requires markers to have left.
+* ``formal/csw_conflict_sim_tb.sv`` drives twenty conflict harnesses, one per
+  set and account, on the same inputs, with weights from -3 to 3, full-scale
+  weights, pairs that cancel and ``bank_ready`` from 10% to 100%.
+* ``formal/csw_bins_sim_tb.sv`` runs jobs in alternate sets with markers at
+  random times per bank, reads every bin and side bin of each drained set
+  (sometimes a bin twice) while the other set accumulates, then releases it,
+  with a reset half way. Its reference values are 24 bits wide.
+
+All three pass. The first simulation run found that ``assert_marker_order`` in
+the private harness compared a 5-bit difference at 32 bits, so it failed once
+the marker counters wrapped. The difference is now taken at 5 bits. Removing
+the side output register from the conflict account made ``assert_conserved``
+fail within the first thousand cycles, and a reference that is not cleared
+by a read made ``assert_read_value`` fail, so both checks are seen to bite in
+simulation.

@@ -1,32 +1,52 @@
 [tasks]
 order
-stages
-account
+skid
+b
+c
+side
+ledger
 queues
+account
 
 [options]
 order: mode prove
 order: depth 2
-stages: mode prove
-stages: depth 2
-account: mode bmc
-account: depth 8
+skid: mode prove
+skid: depth 2
+b: mode prove
+b: depth 2
+c: mode prove
+c: depth 2
+side: mode prove
+side: depth 2
+ledger: mode prove
+ledger: depth 2
 queues: mode prove
 queues: depth 2
+account: mode bmc
+account: depth 8
 multiclock off
 timeout 300
 
 [engines]
 order: smtbmc yices
-stages: smtbmc yices
-account: abc bmc3
+skid: smtbmc yices
+b: smtbmc yices
+c: smtbmc yices
+side: smtbmc yices
+ledger: smtbmc yices
 queues: smtbmc yices
+account: abc bmc3
 
 [script]
 order: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=0
-stages: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=1 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
+skid: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=1 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
+b: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=2 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
+c: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=4 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
+side: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=8 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
+ledger: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=16 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
+queues: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=32 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
 account: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ORDER=0 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
-queues: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=2 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
 prep -top csw_conflict_formal
 memory_map
 opt -fast

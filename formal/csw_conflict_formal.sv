@@ -8,7 +8,8 @@ module csw_conflict_formal #(
     parameter ACCOUNT_WIDTH = 26,
     parameter JOB_WIDTH = 3,
     parameter SMALL_WEIGHTS = 0,
-    parameter CHECK_ACCOUNT = 7,  // bit 0 stage accounts, bit 1 bank queue accounts, bit 2 total
+    // bits 0 to 3 skid, B, C and side accounts, 4 ledger, 5 bank queues, 6 total
+    parameter CHECK_ACCOUNT = 127,
     parameter CHECK_ORDER = 1
 ) (
     input wire clk,
@@ -406,6 +407,7 @@ module csw_conflict_formal #(
   integer transfer_lane;
   integer transfer_bank;
   integer transfer_class;
+  integer balance_bank;
 
   always @(*) begin
     entering = {ACCOUNT_WIDTH{1'b0}};
@@ -432,11 +434,14 @@ module csw_conflict_formal #(
         if (dut.c_admit[transfer_lane] &&
             {dut.c_addr_reg[transfer_lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
              dut.c_bank_reg[transfer_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH]} == watch_account_reg) begin
-          transfer_bank = dut.c_bank_reg[transfer_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH];
           admitted = admitted + widen_merge(dut.c_weight_reg[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
-          admitted_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] =
-              admitted_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] +
-              widen_merge(dut.c_weight_reg[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+          for (transfer_bank = 0; transfer_bank < BANKS; transfer_bank = transfer_bank + 1) begin
+            if (dut.c_bank_reg[transfer_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] == transfer_bank) begin
+              admitted_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] =
+                  admitted_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] +
+                  widen_merge(dut.c_weight_reg[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+            end
+          end
         end
       end
       for (transfer_lane = 0; transfer_lane < LANES; transfer_lane = transfer_lane + 1) begin
@@ -473,11 +478,11 @@ module csw_conflict_formal #(
       b_balance_reg <= b_balance_reg + into_b - into_c;
       c_balance_reg <= c_balance_reg + into_c - admitted - side_issued;
       side_balance_reg <= side_balance_reg + side_issued - side_left;
-      for (transfer_bank = 0; transfer_bank < BANKS; transfer_bank = transfer_bank + 1) begin
-        queue_balance_reg[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] <=
-            queue_balance_reg[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] +
-            admitted_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] -
-            popped_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH];
+      for (balance_bank = 0; balance_bank < BANKS; balance_bank = balance_bank + 1) begin
+        queue_balance_reg[balance_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] <=
+            queue_balance_reg[balance_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] +
+            admitted_bank[balance_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] -
+            popped_bank[balance_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH];
       end
     end
   end
@@ -556,8 +561,11 @@ module csw_conflict_formal #(
   reg queues_consistent;
   reg [ENTRY_WIDTH-1:0] support_entry;
   reg support_set;
+  reg [SLOT_WIDTH-1:0] support_entry_age;
+  reg [SLOT_WIDTH-1:0] support_other_age;
+  integer support_other_slot;
   integer support_bank;
-  integer support_age;
+  integer support_slot_index;
 
   always @(*) begin
     queues_consistent = (dut.set_reg == jobs_pushed_reg[0]);
@@ -566,17 +574,25 @@ module csw_conflict_formal #(
           queue_tail[support_bank] != queue_head[support_bank] + queue_count[support_bank][SLOT_WIDTH-1:0]) begin
         queues_consistent = 1'b0;
       end
-      support_set = jobs_popped_reg[support_bank][0];
-      for (support_age = 0; support_age < QUEUE_DEPTH; support_age = support_age + 1) begin
-        support_entry = queue_storage[support_bank][queue_head[support_bank]+support_age[SLOT_WIDTH-1:0]];
-        if (support_age < queue_count[support_bank]) begin
-          if (support_entry[ENTRY_WIDTH-3] != support_set ||
-              (support_entry[ENTRY_WIDTH-1] && support_entry[0+:MERGE_WIDTH] != {MERGE_WIDTH{1'b0}})) begin
-            queues_consistent = 1'b0;
+      for (support_slot_index = 0; support_slot_index < QUEUE_DEPTH; support_slot_index = support_slot_index + 1) begin
+        support_entry = queue_storage[support_bank][support_slot_index];
+        support_entry_age = support_slot_index[SLOT_WIDTH-1:0] - queue_head[support_bank];
+        support_set = jobs_popped_reg[support_bank][0];
+        for (support_other_slot = 0; support_other_slot < QUEUE_DEPTH;
+             support_other_slot = support_other_slot + 1) begin
+          support_other_age = support_other_slot[SLOT_WIDTH-1:0] - queue_head[support_bank];
+          if (support_other_age < support_entry_age &&
+              queue_storage[support_bank][support_other_slot][ENTRY_WIDTH-1]) begin
+            support_set = !support_set;
           end
-          support_set = support_set ^ support_entry[ENTRY_WIDTH-1];
+        end
+        if ({1'b0, support_entry_age} < queue_count[support_bank] &&
+            (support_entry[ENTRY_WIDTH-3] != support_set ||
+             (support_entry[ENTRY_WIDTH-1] && support_entry[0+:MERGE_WIDTH] != {MERGE_WIDTH{1'b0}}))) begin
+          queues_consistent = 1'b0;
         end
       end
+      support_set = jobs_popped_reg[support_bank][0] ^ queue_markers[support_bank][0];
       if (support_set != dut.set_reg) begin
         queues_consistent = 1'b0;
       end
@@ -588,20 +604,28 @@ module csw_conflict_formal #(
 
   // CONSERVATION
   generate
-    if (CHECK_ACCOUNT[0]) begin : g_account
+    if (CHECK_ACCOUNT[0]) begin : g_skid_account
       assert_skid_account : assert property (@(posedge clk) !checking || skid_balance_reg == held_skid) `CSW_FORMAL_FAIL;
+    end
+    if (CHECK_ACCOUNT[1]) begin : g_b_account
       assert_b_account : assert property (@(posedge clk) !checking || b_balance_reg == held_b) `CSW_FORMAL_FAIL;
+    end
+    if (CHECK_ACCOUNT[2]) begin : g_c_account
       assert_c_account : assert property (@(posedge clk) !checking || c_balance_reg == held_c) `CSW_FORMAL_FAIL;
+    end
+    if (CHECK_ACCOUNT[3]) begin : g_side_account
       assert_side_account : assert property (@(posedge clk) !checking || side_balance_reg == held_side) `CSW_FORMAL_FAIL;
+    end
+    if (CHECK_ACCOUNT[4]) begin : g_ledger
       assert_ledger : assert property (@(posedge clk) !checking || balance_reg == ledger) `CSW_FORMAL_FAIL;
     end
-    if (CHECK_ACCOUNT[1]) begin : g_queue_account
+    if (CHECK_ACCOUNT[5]) begin : g_queue_account
       for (queue = 0; queue < BANKS; queue = queue + 1) begin : g_bank
         assert_queue_account : assert property (@(posedge clk) !checking ||
             queue_balance_reg[queue*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] == held_bank[queue*ACCOUNT_WIDTH+:ACCOUNT_WIDTH]) `CSW_FORMAL_FAIL;
       end
     end
-    if (CHECK_ACCOUNT[2]) begin : g_total
+    if (CHECK_ACCOUNT[6]) begin : g_total
       assert_conserved : assert property (@(posedge clk) !checking || balance_reg == held) `CSW_FORMAL_FAIL;
     end
   endgenerate

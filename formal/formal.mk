@@ -2,9 +2,10 @@
 # when SymbiYosys reports PASS; a failure, an error or a time-out fails the target.
 
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_RUNS := csw_private.job csw_conflict.order csw_conflict.stages csw_conflict.account csw_bins.value csw_bins.reach
+FORMAL_RUNS := csw_private.job csw_conflict.order csw_conflict.skid csw_conflict.b csw_conflict.c \
+  csw_conflict.side csw_conflict.account csw_bins.value csw_bins.reach
 # Outside the target: runs that did not finish within their time-out.
-FORMAL_EXTRA_RUNS := csw_private.held csw_conflict.queues
+FORMAL_EXTRA_RUNS := csw_private.held csw_conflict.ledger csw_conflict.queues
 
 .PHONY: formal formal-extra formal-%
 
