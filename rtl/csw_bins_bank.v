@@ -45,76 +45,62 @@ module csw_bins_bank #(
   localparam HIGH_WIDTH = UPPER_WIDTH - MIDDLE_WIDTH;
 
   // STAGE 1, RAM READ
-  reg read_valid_reg;
-  reg read_marker_reg;
-  reg read_error_reg;
-  reg read_set_reg;
-  reg [ADDR_WIDTH-1:0] read_addr_reg;
-  reg [WEIGHT_WIDTH-1:0] read_weight_reg;
+  reg                     read_valid_reg;
+  reg                     read_marker_reg;
+  reg                     read_error_reg;
+  reg                     read_set_reg;
+  reg  [  ADDR_WIDTH-1:0] read_addr_reg;
+  reg  [WEIGHT_WIDTH-1:0] read_weight_reg;
 
   // STAGE 2, RAM ACCESS
-  reg access_valid_reg;
-  reg access_marker_reg;
-  reg access_error_reg;
-  reg access_set_reg;
-  reg [ADDR_WIDTH-1:0] access_addr_reg;
-  reg [WEIGHT_WIDTH-1:0] access_weight_reg;
+  reg                     access_valid_reg;
+  reg                     access_marker_reg;
+  reg                     access_error_reg;
+  reg                     access_set_reg;
+  reg  [  ADDR_WIDTH-1:0] access_addr_reg;
+  reg  [WEIGHT_WIDTH-1:0] access_weight_reg;
 
   // STAGE 3, ADD
-  reg add_valid_reg;
-  reg add_marker_reg;
-  reg add_error_reg;
-  reg add_set_reg;
-  reg [ADDR_WIDTH-1:0] add_addr_reg;
-  reg [WEIGHT_WIDTH-1:0] add_weight_reg;
-  reg [MIDDLE_WIDTH:0] add_middle_carried_reg;  // middle weight part plus one, with carry
-  reg [HIGH_WIDTH-1:0] add_high_carried_reg;  // high weight part plus one
-  reg add_take_sum_reg;  // the update one ahead writes this bin, unclamped
-  reg add_take_limit_reg;  // the update one ahead writes this bin, clamped
-  reg add_far_hit_reg;  // an update two or three ahead wrote it, none one ahead
-  reg [1:0] add_take_ram_reg;  // no hit, one bit per set
-  reg [BIN_WIDTH-1:0] add_far_value_reg;
+  reg                     add_valid_reg;
+  reg                     add_marker_reg;
+  reg                     add_error_reg;
+  reg                     add_set_reg;
+  reg  [  ADDR_WIDTH-1:0] add_addr_reg;
+  reg  [WEIGHT_WIDTH-1:0] add_weight_reg;
+  reg  [  MIDDLE_WIDTH:0] add_middle_carried_reg;  // middle weight part plus one
+  reg  [  HIGH_WIDTH-1:0] add_high_carried_reg;  // high weight part plus one
+  reg                     add_take_sum_reg;  // hit one ahead, unclamped
+  reg                     add_take_limit_reg;  // hit one ahead, clamped
+  reg                     add_far_hit_reg;  // hit two or three ahead only
+  reg  [             1:0] add_take_ram_reg;  // no hit, per set
+  reg  [   BIN_WIDTH-1:0] add_far_value_reg;
 
   // STAGE 4, RAM WRITE
-  reg write_valid_reg;
-  reg write_marker_reg;
-  reg write_error_reg;
-  reg write_set_reg;
-  reg [ADDR_WIDTH-1:0] write_addr_reg;
-  reg [BIN_WIDTH-1:0] write_sum_reg;  // unclamped
-  reg write_clamp_reg;
-  reg write_negative_reg;
+  reg                     write_valid_reg;
+  reg                     write_marker_reg;
+  reg                     write_error_reg;
+  reg                     write_set_reg;
+  reg  [  ADDR_WIDTH-1:0] write_addr_reg;
+  reg  [   BIN_WIDTH-1:0] write_sum_reg;  // unclamped
+  reg                     write_clamp_reg;
+  reg                     write_negative_reg;
 
   // LAST WRITE
-  reg last_valid_reg;
-  reg last_set_reg;
-  reg [ADDR_WIDTH-1:0] last_addr_reg;
-  reg [BIN_WIDTH-1:0] last_value_reg;
+  reg                     last_valid_reg;
+  reg                     last_set_reg;
+  reg  [  ADDR_WIDTH-1:0] last_addr_reg;
+  reg  [   BIN_WIDTH-1:0] last_value_reg;
 
   // READOUT
-  reg readout_set_reg;
-  reg readout_set_late_reg;
+  reg                     readout_set_reg;
+  reg                     readout_set_late_reg;
 
-  wire [BIN_WIDTH-1:0] ram_rd_data[0:1];
+  wire [   BIN_WIDTH-1:0] ram_rd_data                                            [0:1];
 
-  wire read_update = read_valid_reg && !read_marker_reg;
-  wire access_update = access_valid_reg && !access_marker_reg;
-  wire add_update = add_valid_reg && !add_marker_reg;
-  wire write_update = write_valid_reg && !write_marker_reg;
-
-  // WRITE-SIDE CLAMP
-  // The add stage registers the unclamped sum and its overflow, and the
-  // clamp is applied here. This keeps the clamp out of the one-cycle
-  // forwarding loop, where its select would follow the carry out.
-  wire [BIN_WIDTH-1:0] write_limit = write_negative_reg ? BIN_MIN : BIN_MAX;
-  wire [BIN_WIDTH-1:0] write_value = write_clamp_reg ? write_limit : write_sum_reg;
-
-  // UPPER WEIGHT PARTS
-  // The weight is wider than the low part in both builds.
-  wire [UPPER_WIDTH-1:0] access_weight_upper = {
-    {(SUM_WIDTH - WEIGHT_WIDTH) {access_weight_reg[WEIGHT_WIDTH-1]}},
-    access_weight_reg[WEIGHT_WIDTH-1:LOW_WIDTH]
-  };
+  wire                    read_update = read_valid_reg && !read_marker_reg;
+  wire                    access_update = access_valid_reg && !access_marker_reg;
+  wire                    add_update = add_valid_reg && !add_marker_reg;
+  wire                    write_update = write_valid_reg && !write_marker_reg;
 
   // PIPELINE CONTROL
   always @(posedge clk) begin
@@ -132,6 +118,20 @@ module csw_bins_bank #(
       last_valid_reg   <= write_update;
     end
   end
+
+  // WRITE-SIDE CLAMP
+  // The add stage registers the unclamped sum and its overflow, and the
+  // clamp is applied here. This keeps the clamp out of the one-cycle
+  // forwarding loop, where its select would follow the carry out.
+  wire [BIN_WIDTH-1:0] write_limit = write_negative_reg ? BIN_MIN : BIN_MAX;
+  wire [BIN_WIDTH-1:0] write_value = write_clamp_reg ? write_limit : write_sum_reg;
+
+  // UPPER WEIGHT PARTS
+  // The weight is wider than the low part in both builds.
+  wire [UPPER_WIDTH-1:0] access_weight_upper = {
+    {(SUM_WIDTH - WEIGHT_WIDTH) {access_weight_reg[WEIGHT_WIDTH-1]}},
+    access_weight_reg[WEIGHT_WIDTH-1:LOW_WIDTH]
+  };
 
   // PIPELINE DATA
   always @(posedge clk) begin
