@@ -127,6 +127,15 @@ the large build, 128 in the small). The side bins are held at 0 until then.
 ``bank_ready`` stays low during init, so an entry offered early is taken in
 the first cycle of ``init_done``.
 
+Layout
+------
+
+Every signal pin of the register file lies on one long edge. The layout
+config places the two register files of a bank back to back, pin edges
+outward, in a grid of pairs with wide channels between them. Each pin edge
+lies on an M4 track, halfway between two M5 tracks and 2 um from the M5
+power stripes. The small build then routes with no DRC violation.
+
 Verification
 ------------
 
