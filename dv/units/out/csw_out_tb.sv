@@ -280,6 +280,100 @@ module tb;
     return job;
   endfunction
 
+  int boundary_pairs = 0;
+
+  // Inverse of an odd number modulo 2^13, by Newton steps.
+  function automatic longint inverse_mod_8192(input longint value);
+    longint inverse;
+    inverse = value;
+    repeat (4) inverse = (inverse * (2 - value * inverse)) & 8191;
+    return inverse;
+  endfunction
+
+  // A spectral job whose sums sit exactly on a rounding boundary, so that an
+  // error of one unit in either sum changes an output word. Two phases of each
+  // pair are moved so that RE and IM land on their targets modulo 2^13.
+  function automatic void boundary_job(input int width, input bit below);
+    csw_out_job job;
+    int half;
+    longint real_sum;
+    longint imag_sum;
+    longint target;
+    longint cosine[2];
+    longint sine[2];
+    longint determinant;
+    longint inverse;
+    longint real_need;
+    longint imag_need;
+    longint step[2];
+    int chosen[2];
+    bit found;
+    job = new_job(1'b0, 1'b1, width, 8, 0, 1'b0);
+    half = width / 2;
+    target = below ? 4095 : 4096;
+    for (int pair = 0; pair < 8; pair++) begin
+      found = 1'b0;
+      for (int first = 0; first < half && !found; first++) begin
+        for (int second = first + 1; second < half && !found; second++) begin
+          determinant = twiddle(half, first, 1'b0) * twiddle(half, second, 1'b1) -
+              twiddle(half, second, 1'b0) * twiddle(half, first, 1'b1);
+          if (determinant % 2 != 0) begin
+            chosen[0] = first;
+            chosen[1] = second;
+            found = 1'b1;
+          end
+        end
+      end
+      if (!found) continue;
+      for (int index = 0; index < 2; index++) begin
+        cosine[index] = twiddle(half, chosen[index], 1'b0);
+        sine[index] = twiddle(half, chosen[index], 1'b1);
+      end
+      real_sum = 0;
+      imag_sum = 0;
+      for (int phase = 0; phase < half; phase++) begin
+        real_sum += signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b0);
+        imag_sum -= signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b1);
+      end
+      // Solve C0*a + C1*b = real_need and -(S0*a + S1*b) = imag_need modulo 2^13
+      real_need = (target - real_sum) & 8191;
+      imag_need = (imag_sum - target) & 8191;
+      determinant = (cosine[0] * sine[1] - cosine[1] * sine[0]) & 8191;
+      inverse = inverse_mod_8192(determinant);
+      step[0] = ((real_need * sine[1] - imag_need * cosine[1]) * inverse) & 8191;
+      step[1] = ((imag_need * cosine[0] - real_need * sine[0]) * inverse) & 8191;
+      for (int index = 0; index < 2; index++) begin
+        job.bin_values[pair*half+chosen[index]] =
+            signed_y(job.bin_values[pair*half+chosen[index]]) / 2 + step[index];
+      end
+      // The halving above changed the sums, so solve once more on the result.
+      real_sum = 0;
+      imag_sum = 0;
+      for (int phase = 0; phase < half; phase++) begin
+        real_sum += signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b0);
+        imag_sum -= signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b1);
+      end
+      real_need = (target - real_sum) & 8191;
+      imag_need = (imag_sum - target) & 8191;
+      step[0] = ((real_need * sine[1] - imag_need * cosine[1]) * inverse) & 8191;
+      step[1] = ((imag_need * cosine[0] - real_need * sine[0]) * inverse) & 8191;
+      for (int index = 0; index < 2; index++) begin
+        job.bin_values[pair*half+chosen[index]] += step[index];
+      end
+      real_sum = 0;
+      imag_sum = 0;
+      for (int phase = 0; phase < half; phase++) begin
+        real_sum += signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b0);
+        imag_sum -= signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b1);
+      end
+      if (((real_sum - target) & 8191) != 0 || ((imag_sum - target) & 8191) != 0) begin
+        fail($sformatf("boundary job N %0d pair %0d missed its rounding boundary", width, pair));
+      end
+      boundary_pairs++;
+    end
+    build_words(job);
+  endfunction
+
   function automatic void random_job(input bit errors_on);
     int kind;
     int width;
@@ -303,6 +397,10 @@ module tb;
         for (int width = 4; width <= 64; width += 2) begin
           void'(new_job(1'b0, 1'b1, width, 8, 0, 1'b0));
           void'(new_job(1'b0, 1'b1, width, $urandom_range(1, 7), 0, 1'b0));
+        end
+        for (int width = 4; width <= 64; width += 2) begin
+          boundary_job(width, 1'b0);
+          boundary_job(width, 1'b1);
         end
       end
       2: begin
@@ -788,6 +886,10 @@ module tb;
         fail("histogram completion over budget");
       if (latency_spectral < 0 || latency_spectral > spectral_budget)
         fail("spectral completion over budget");
+    end
+    if (SCENARIO == 1) begin
+      $display("%0d pairs with both sums on a rounding boundary", boundary_pairs);
+      if (boundary_pairs == 0) fail("no pair reached a rounding boundary");
     end
     $display("%0d jobs, %0d bursts, %0d cycles", jobs.size(), burst_address.size(), cycle);
     if (errors == 0) begin
