@@ -18,4 +18,5 @@ coverage:
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) -f $(COV_DIR)/runs.mk all \
 	  COV_BUILD=dv/coverage/build.sh COV_RUN=dv/coverage/run_test.sh \
 	  COV_RUNTIME=$(COV_DIR)/runtime/stamp "COV_SCRIPTS=$(COV_SCRIPTS)"
-	@$(PYTHON) dv/coverage/report.py $(COV_DIR) --exclusions $(COV_EXCLUSIONS) --limit $(COV_LIMIT)
+	@$(PYTHON) dv/coverage/report.py $(COV_DIR) --exclusions $(COV_EXCLUSIONS) --limit $(COV_LIMIT) \
+	  --known-issues $(KNOWN_ISSUES)

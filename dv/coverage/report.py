@@ -140,7 +140,14 @@ def main():
     parser.add_argument("out_dir")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--limit", type=float, required=True)
+    parser.add_argument("--known-issues", default="",
+                        help="tests that fail as listed known issues")
     options = parser.parse_args()
+    known = set()
+    if options.known_issues:
+        for line in open(options.known_issues):
+            if line.strip() and not line.startswith("#"):
+                known.add(line.split()[0])
     out = options.out_dir
     report_dir = os.path.join(out, "report")
     os.makedirs(report_dir, exist_ok=True)
@@ -159,6 +166,10 @@ def main():
         results.append(text)
         if text.startswith("PASS"):
             passed[build].append(os.path.join(out, "data", build, name + ".dat"))
+        elif name in known and not text.startswith("NOTRUN"):
+            # A test on the known-issues list fails as it does in make test; its
+            # coverage is not counted.
+            print("KNOWN ISSUE %s" % text)
         else:
             failures.append(text)
     with open(os.path.join(report_dir, "tests.txt"), "w") as handle:
