@@ -211,7 +211,6 @@ module csw_conflict #(
   reg [               2*LANES-1:0] b_side_lane;  // bit 2*lane+class
   reg [ LANES*BANK_ADDR_WIDTH-1:0] b_addr;
   reg [LANES*BANK_INDEX_WIDTH-1:0] b_bank;
-  reg [           LANES*LANES-1:0] b_below;
   reg [           MERGE_WIDTH-1:0] lane_sum;
   reg [           MERGE_WIDTH-1:0] lane_carry;
 
@@ -238,64 +237,114 @@ module csw_conflict #(
     end
   end
 
-  // Bit l*LANES+k, k < l: lanes k and l go to one bank.
-  always @* begin : bank_match
-    integer lane;
-    integer other;
-
-    b_below = {LANES * LANES{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      for (other = 0; other < lane; other = other + 1) begin
-        b_below[lane*LANES+other] = (b_bin_reg[lane*BIN_INDEX_WIDTH+:BANK_INDEX_WIDTH] ==
-                                     b_bin_reg[other*BIN_INDEX_WIDTH+:BANK_INDEX_WIDTH]);
-      end
-    end
-  end
-
   // STAGE C
-  reg                               c_valid_reg;
-  reg                               c_marker_reg;
-  reg                               c_read_error_reg;
-  reg  [                 LANES-1:0] c_remaining_reg;
-  reg  [     LANES*MERGE_WIDTH-1:0] c_weight_reg;
-  reg  [ LANES*BANK_ADDR_WIDTH-1:0] c_addr_reg;
-  reg  [LANES*BANK_INDEX_WIDTH-1:0] c_bank_reg;
-  reg  [           LANES*LANES-1:0] c_below_reg;
-  reg  [               2*LANES-1:0] c_side_lane_reg;
-  reg  [                 LANES-1:0] c_admit;
-  reg  [                 LANES-1:0] c_left;
-  wire                              c_done;
-  wire                              c_free = !c_valid_reg || c_done;
+  // The admission loop reads narrow registers (valid, marker, remaining lanes and banks), and
+  // only these take the beat-leaves decision as their enable. The wide payload sits in two
+  // slots, one for the beat being admitted and one for the beat behind it, each loaded from
+  // stage B whenever it is empty. Stage B therefore advances on registered state alone.
+  reg                                c_valid_reg;
+  reg                                c_waiting_reg;  // other slot holds the next beat
+  reg                                c_slot_reg;  // slot of the beat being admitted
+  reg                                c_marker_reg;
+  reg                                c_read_error_reg;
+  reg  [                  LANES-1:0] c_remaining_reg;
+  reg  [ LANES*BANK_INDEX_WIDTH-1:0] c_bank_reg;
+  reg  [                  LANES-1:0] c_left;
+  reg  [                  LANES-1:0] c_admit;
+  wire                               c_done;
+  wire                               c_free = !c_valid_reg || c_done;
+  wire                               b_take = b_valid_reg && !c_waiting_reg;
 
-  assign b_free = !b_valid_reg || c_free;
+  // waiting beat
+  reg                                wait_marker_reg;
+  reg                                wait_read_error_reg;
+  reg  [                  LANES-1:0] wait_keep_reg;
+  reg  [ LANES*BANK_INDEX_WIDTH-1:0] wait_bank_reg;
+
+  // payload slots
+  reg  [    2*LANES*MERGE_WIDTH-1:0] slot_weight_reg;
+  reg  [2*LANES*BANK_ADDR_WIDTH-1:0] slot_addr_reg;
+  reg  [                4*LANES-1:0] slot_side_lane_reg;
+  wire [                        1:0] slot_open;
+
+  assign b_free = !(b_valid_reg && c_waiting_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       c_valid_reg     <= 1'b0;
+      c_waiting_reg   <= 1'b0;
+      c_slot_reg      <= 1'b0;
       c_remaining_reg <= {LANES{1'b0}};
-    end else if (c_free) begin
-      c_valid_reg     <= b_valid_reg;
-      c_remaining_reg <= b_valid_reg ? b_keep : {LANES{1'b0}};
+    end else if (!c_valid_reg) begin
+      c_valid_reg     <= b_take;
+      c_remaining_reg <= b_take ? b_keep : {LANES{1'b0}};
+    end else if (c_done) begin
+      c_valid_reg     <= c_waiting_reg || b_take;
+      c_waiting_reg   <= 1'b0;
+      c_slot_reg      <= !c_slot_reg;
+      c_remaining_reg <= c_waiting_reg ? wait_keep_reg : (b_take ? b_keep : {LANES{1'b0}});
     end else begin
+      c_waiting_reg   <= c_waiting_reg || b_take;
       c_remaining_reg <= c_left;
     end
   end
 
   always @(posedge clk) begin
     if (c_free) begin
-      c_marker_reg     <= b_marker_reg;
-      c_read_error_reg <= b_read_error_reg;
-      c_weight_reg     <= b_merged;
-      c_addr_reg       <= b_addr;
-      c_bank_reg       <= b_bank;
-      c_below_reg      <= b_below;
-      c_side_lane_reg  <= b_side_lane;
+      c_marker_reg     <= c_waiting_reg ? wait_marker_reg : b_marker_reg;
+      c_read_error_reg <= c_waiting_reg ? wait_read_error_reg : b_read_error_reg;
+      c_bank_reg       <= c_waiting_reg ? wait_bank_reg : b_bank;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!c_waiting_reg) begin
+      wait_marker_reg     <= b_marker_reg;
+      wait_read_error_reg <= b_read_error_reg;
+      wait_keep_reg       <= b_keep;
+      wait_bank_reg       <= b_bank;
+    end
+  end
+
+  assign slot_open[0] = c_slot_reg ? !c_waiting_reg : !c_valid_reg;
+  assign slot_open[1] = c_slot_reg ? !c_valid_reg : !c_waiting_reg;
+
+  always @(posedge clk) begin : slots
+    integer slot;
+
+    for (slot = 0; slot < 2; slot = slot + 1) begin
+      if (slot_open[slot]) begin
+        slot_weight_reg[slot*LANES*MERGE_WIDTH+:LANES*MERGE_WIDTH]       <= b_merged;
+        slot_addr_reg[slot*LANES*BANK_ADDR_WIDTH+:LANES*BANK_ADDR_WIDTH] <= b_addr;
+        slot_side_lane_reg[slot*2*LANES+:2*LANES]                        <= b_side_lane;
+      end
+    end
+  end
+
+  wire [    LANES*MERGE_WIDTH-1:0] c_weight = slot_weight_reg[c_slot_reg*LANES*MERGE_WIDTH+:LANES*MERGE_WIDTH];
+  wire [LANES*BANK_ADDR_WIDTH-1:0] c_addr =
+      slot_addr_reg[c_slot_reg*LANES*BANK_ADDR_WIDTH+:LANES*BANK_ADDR_WIDTH];
+  wire [2*LANES-1:0] c_side_lane = slot_side_lane_reg[c_slot_reg*2*LANES+:2*LANES];
+
+  // Bit l*LANES+k, k < l: lanes k and l go to one bank.
+  reg [LANES*LANES-1:0] c_below;
+
+  always @* begin : bank_match
+    integer lane;
+    integer other;
+
+    c_below = {LANES * LANES{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      for (other = 0; other < lane; other = other + 1) begin
+        c_below[lane*LANES+other] = (c_bank_reg[lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] ==
+                                     c_bank_reg[other*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH]);
+      end
     end
   end
 
   // RANKS
   // A lane's rank is the number of remaining lanes below it that go to its bank, so the lanes
-  // of one bank hold ranks 0, 1, 2 and so on. Everything here comes from registers.
+  // of one bank hold ranks 0, 1, 2 and so on.
   reg [LANES*RANK_WIDTH-1:0] c_rank;
   reg [      RANK_WIDTH-1:0] rank;
 
@@ -306,7 +355,7 @@ module csw_conflict #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       rank = {RANK_WIDTH{1'b0}};
       for (other = 0; other < lane; other = other + 1) begin
-        rank = rank + {{(RANK_WIDTH - 1) {1'b0}}, c_remaining_reg[other] && c_below_reg[lane*LANES+other]};
+        rank = rank + {{(RANK_WIDTH - 1) {1'b0}}, c_remaining_reg[other] && c_below[lane*LANES+other]};
       end
       c_rank[lane*RANK_WIDTH+:RANK_WIDTH] = rank;
     end
@@ -389,11 +438,11 @@ module csw_conflict #(
     c_side_weight = {2 * MERGE_WIDTH{1'b0}};
     for (side_class = 0; side_class < 2; side_class = side_class + 1) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        c_side_valid[side_class] = c_side_valid[side_class] || c_side_lane_reg[2*lane+side_class];
+        c_side_valid[side_class] = c_side_valid[side_class] || c_side_lane[2*lane+side_class];
         c_side_weight[side_class*MERGE_WIDTH+:MERGE_WIDTH] =
             c_side_weight[side_class*MERGE_WIDTH+:MERGE_WIDTH] |
-            ({MERGE_WIDTH{c_side_lane_reg[2*lane+side_class]}} &
-             c_weight_reg[lane*MERGE_WIDTH+:MERGE_WIDTH]);
+            ({MERGE_WIDTH{c_side_lane[2*lane+side_class]}} &
+             c_weight[lane*MERGE_WIDTH+:MERGE_WIDTH]);
       end
     end
   end
@@ -423,8 +472,7 @@ module csw_conflict #(
 
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       lane_payload[lane*PAYLOAD_WIDTH+:PAYLOAD_WIDTH] = {
-        c_addr_reg[lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
-        c_weight_reg[lane*MERGE_WIDTH+:MERGE_WIDTH]
+        c_addr[lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH], c_weight[lane*MERGE_WIDTH+:MERGE_WIDTH]
       };
     end
   end

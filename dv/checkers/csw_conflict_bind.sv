@@ -26,5 +26,9 @@ bind csw_conflict csw_conflict_checker #(
     .queue_count(queue_count),
     .queue_free(queue_free),
     .c_marker_push(c_marker_push),
-    .set_reg(set_reg)
+    .set_reg(set_reg),
+    .b_valid_reg(b_valid_reg),
+    .c_valid_reg(c_valid_reg),
+    .c_waiting_reg(c_waiting_reg),
+    .c_done(c_done)
 );

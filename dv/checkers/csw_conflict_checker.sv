@@ -43,7 +43,13 @@ module csw_conflict_checker #(
     input wire [BANKS*FREE_WIDTH-1:0] queue_count,
     input wire [BANKS*FREE_WIDTH-1:0] queue_free,
     input wire                        c_marker_push,
-    input wire                        set_reg
+    input wire                        set_reg,
+
+    // STAGE C SLOTS
+    input wire b_valid_reg,
+    input wire c_valid_reg,
+    input wire c_waiting_reg,
+    input wire c_done
 );
 
   localparam PUSH_PORTS = (LANES < 4) ? LANES : 4;
@@ -87,6 +93,23 @@ module csw_conflict_checker #(
   reset_idle :
   assert property (@(posedge clk)
       !rst_n |=> !acc_ready && bank_valid == {BANKS{1'b0}} && side_valid == 2'b00);
+
+  // STAGE C SLOTS
+  // Stage B advances on registered slot state, so the waiting slot must hold its beat until the
+  // beat in front of it leaves.
+  waiting_behind_active :
+  assert property (@(posedge clk) disable iff (!rst_n) c_waiting_reg |-> c_valid_reg);
+
+  waiting_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_waiting_reg && !c_done |=> c_waiting_reg && c_valid_reg);
+
+  waiting_moves_up :
+  assert property (@(posedge clk) disable iff (!rst_n) c_waiting_reg && c_done |=> c_valid_reg);
+
+  b_held_behind_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid_reg && c_waiting_reg |=> b_valid_reg);
 
   // SIDE UPDATES
   side_set_current :
