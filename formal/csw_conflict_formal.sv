@@ -239,8 +239,10 @@ module csw_conflict_formal #(
   end
 
   // HELD IN THE UNIT
-  // Jobs of the stages, oldest first: stage C, stage B, the skid main and spare entries.
+  // Jobs of the stages, oldest first: the stage C beat being admitted, the stage C beat
+  // waiting behind it, stage B, the skid main and spare entries.
   wire c_marker_held = dut.c_valid_reg && dut.c_marker_reg;
+  wire wait_marker_held = dut.c_waiting_reg && dut.wait_marker_reg;
   wire b_marker_held = dut.b_valid_reg && dut.b_marker_reg;
   wire main_valid = dut.u_input.main_valid_reg;
   wire spare_valid = dut.u_input.spare_valid_reg;
@@ -249,10 +251,22 @@ module csw_conflict_formal #(
   wire main_marker_held = main_valid && main_data[INPUT_WIDTH-1];
   wire spare_marker_held = spare_valid && spare_data[INPUT_WIDTH-1];
   wire [JOB_WIDTH-1:0] c_job = jobs_pushed_reg;
-  wire [JOB_WIDTH-1:0] b_job = c_job + c_marker_held;
+  wire [JOB_WIDTH-1:0] wait_job = c_job + c_marker_held;
+  wire [JOB_WIDTH-1:0] b_job = wait_job + wait_marker_held;
   wire [JOB_WIDTH-1:0] main_job = b_job + b_marker_held;
   wire [JOB_WIDTH-1:0] spare_job = main_job + main_marker_held;
   wire [JOB_WIDTH-1:0] input_job = spare_job + spare_marker_held;
+
+  // stage C slots, the one being admitted and the waiting one
+  wire [LANES*MERGE_WIDTH-1:0] c_weight = dut.c_weight;
+  wire [LANES*BANK_ADDR_WIDTH-1:0] c_addr = dut.c_addr;
+  wire [2*LANES-1:0] c_side_lane = dut.c_side_lane;
+  wire wait_slot = !dut.c_slot_reg;
+  wire [LANES*MERGE_WIDTH-1:0] wait_weight =
+      dut.slot_weight_reg[wait_slot*LANES*MERGE_WIDTH+:LANES*MERGE_WIDTH];
+  wire [LANES*BANK_ADDR_WIDTH-1:0] wait_addr =
+      dut.slot_addr_reg[wait_slot*LANES*BANK_ADDR_WIDTH+:LANES*BANK_ADDR_WIDTH];
+  wire [2*LANES-1:0] wait_side_lane = dut.slot_side_lane_reg[wait_slot*2*LANES+:2*LANES];
 
   // queue state by bank number
   wire [SLOT_WIDTH-1:0] queue_head[0:BANKS-1];
@@ -342,14 +356,31 @@ module csw_conflict_formal #(
     if (dut.c_valid_reg && c_job[0] == watch_set_reg) begin
       for (held_lane = 0; held_lane < LANES; held_lane = held_lane + 1) begin
         if (dut.c_remaining_reg[held_lane] &&
-            {dut.c_addr_reg[held_lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
+            {c_addr[held_lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
              dut.c_bank_reg[held_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH]} == watch_account_reg) begin
-          held_c = held_c + widen_merge(dut.c_weight_reg[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+          held_c = held_c + widen_merge(c_weight[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
         end
         for (held_class = 0; held_class < 2; held_class = held_class + 1) begin
-          if (!dut.c_marker_reg && dut.c_side_lane_reg[2*held_lane+held_class] &&
+          if (!dut.c_marker_reg && c_side_lane[2*held_lane+held_class] &&
               UNDERFLOW_ACCOUNT + held_class == watch_account_reg) begin
-            held_c = held_c + widen_merge(dut.c_weight_reg[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+            held_c = held_c + widen_merge(c_weight[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+          end
+        end
+      end
+    end
+
+    // stage C waiting beat, all its kept lanes and side lanes
+    if (dut.c_waiting_reg && wait_job[0] == watch_set_reg) begin
+      for (held_lane = 0; held_lane < LANES; held_lane = held_lane + 1) begin
+        if (dut.wait_keep_reg[held_lane] &&
+            {wait_addr[held_lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
+             dut.wait_bank_reg[held_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH]} == watch_account_reg) begin
+          held_c = held_c + widen_merge(wait_weight[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+        end
+        for (held_class = 0; held_class < 2; held_class = held_class + 1) begin
+          if (!dut.wait_marker_reg && wait_side_lane[2*held_lane+held_class] &&
+              UNDERFLOW_ACCOUNT + held_class == watch_account_reg) begin
+            held_c = held_c + widen_merge(wait_weight[held_lane*MERGE_WIDTH+:MERGE_WIDTH]);
           end
         end
       end
@@ -422,7 +453,7 @@ module csw_conflict_formal #(
     end
 
     into_c = {ACCOUNT_WIDTH{1'b0}};
-    if (dut.c_free && dut.b_valid_reg) begin
+    if (dut.b_take) begin
       into_c = held_b;
     end
 
@@ -432,23 +463,23 @@ module csw_conflict_formal #(
     if (dut.c_valid_reg && c_job[0] == watch_set_reg) begin
       for (transfer_lane = 0; transfer_lane < LANES; transfer_lane = transfer_lane + 1) begin
         if (dut.c_admit[transfer_lane] &&
-            {dut.c_addr_reg[transfer_lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
+            {c_addr[transfer_lane*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH],
              dut.c_bank_reg[transfer_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH]} == watch_account_reg) begin
-          admitted = admitted + widen_merge(dut.c_weight_reg[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+          admitted = admitted + widen_merge(c_weight[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
           for (transfer_bank = 0; transfer_bank < BANKS; transfer_bank = transfer_bank + 1) begin
             if (dut.c_bank_reg[transfer_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] == transfer_bank) begin
               admitted_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] =
                   admitted_bank[transfer_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] +
-                  widen_merge(dut.c_weight_reg[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+                  widen_merge(c_weight[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
             end
           end
         end
       end
       for (transfer_lane = 0; transfer_lane < LANES; transfer_lane = transfer_lane + 1) begin
         for (transfer_class = 0; transfer_class < 2; transfer_class = transfer_class + 1) begin
-          if (dut.c_done && !dut.c_marker_reg && dut.c_side_lane_reg[2*transfer_lane+transfer_class] &&
+          if (dut.c_done && !dut.c_marker_reg && c_side_lane[2*transfer_lane+transfer_class] &&
               UNDERFLOW_ACCOUNT + transfer_class == watch_account_reg) begin
-            side_issued = side_issued + widen_merge(dut.c_weight_reg[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
+            side_issued = side_issued + widen_merge(c_weight[transfer_lane*MERGE_WIDTH+:MERGE_WIDTH]);
           end
         end
       end
@@ -514,11 +545,13 @@ module csw_conflict_formal #(
     if (b_marker_held && dut.b_head_reg != {LANES{1'b0}}) begin
       stages_consistent = 1'b0;
     end
-    if (!dut.c_valid_reg && dut.c_remaining_reg != {LANES{1'b0}}) begin
+    if (!dut.c_valid_reg && (dut.c_remaining_reg != {LANES{1'b0}} || dut.c_waiting_reg)) begin
       stages_consistent = 1'b0;
     end
-    if (c_marker_held && (dut.c_remaining_reg != {LANES{1'b0}} ||
-                          dut.c_side_lane_reg != {2 * LANES{1'b0}})) begin
+    if (c_marker_held && (dut.c_remaining_reg != {LANES{1'b0}} || c_side_lane != {2 * LANES{1'b0}})) begin
+      stages_consistent = 1'b0;
+    end
+    if (wait_marker_held && (dut.wait_keep_reg != {LANES{1'b0}} || wait_side_lane != {2 * LANES{1'b0}})) begin
       stages_consistent = 1'b0;
     end
     for (support_lane = 0; support_lane < LANES; support_lane = support_lane + 1) begin
@@ -529,26 +562,32 @@ module csw_conflict_formal #(
       if (dut.b_valid_reg && dut.b_side_reg[2*support_lane+:2] == 2'b11) begin
         stages_consistent = 1'b0;
       end
-      if (dut.c_valid_reg && dut.c_side_lane_reg[2*support_lane+:2] == 2'b11) begin
+      if (dut.c_valid_reg && c_side_lane[2*support_lane+:2] == 2'b11) begin
         stages_consistent = 1'b0;
       end
-      if (dut.c_remaining_reg[support_lane] && dut.c_side_lane_reg[2*support_lane+:2] != 2'b00) begin
+      if (dut.c_waiting_reg && wait_side_lane[2*support_lane+:2] == 2'b11) begin
+        stages_consistent = 1'b0;
+      end
+      if (dut.c_remaining_reg[support_lane] && c_side_lane[2*support_lane+:2] != 2'b00) begin
+        stages_consistent = 1'b0;
+      end
+      if (dut.c_waiting_reg && dut.wait_keep_reg[support_lane] &&
+          wait_side_lane[2*support_lane+:2] != 2'b00) begin
         stages_consistent = 1'b0;
       end
       for (support_other = 0; support_other < support_lane; support_other = support_other + 1) begin
-        if (dut.c_valid_reg && dut.c_below_reg[support_lane*LANES+support_other] !=
-            (dut.c_bank_reg[support_lane*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH] ==
-             dut.c_bank_reg[support_other*BANK_INDEX_WIDTH+:BANK_INDEX_WIDTH])) begin
-          stages_consistent = 1'b0;
-        end
         for (support_class = 0; support_class < 2; support_class = support_class + 1) begin
           if (dut.b_valid_reg && dut.b_head_reg[support_lane] && dut.b_head_reg[support_other] &&
               dut.b_side_reg[2*support_lane+support_class] &&
               dut.b_side_reg[2*support_other+support_class]) begin
             stages_consistent = 1'b0;
           end
-          if (dut.c_valid_reg && dut.c_side_lane_reg[2*support_lane+support_class] &&
-              dut.c_side_lane_reg[2*support_other+support_class]) begin
+          if (dut.c_valid_reg && c_side_lane[2*support_lane+support_class] &&
+              c_side_lane[2*support_other+support_class]) begin
+            stages_consistent = 1'b0;
+          end
+          if (dut.c_waiting_reg && wait_side_lane[2*support_lane+support_class] &&
+              wait_side_lane[2*support_other+support_class]) begin
             stages_consistent = 1'b0;
           end
         end
