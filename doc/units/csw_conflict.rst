@@ -35,9 +35,9 @@ Stage             Cycle  Work
 input skid        0      two-entry skid buffer (``csw_skid``), registered ready
 A to B            1      all-pairs compare, group heads, carry-save sums per lane
 B to C            2      carry-propagate add, zero test, side lane select, bank and
-                         address split, same-bank matrix
-C (admission)     3+     rank, rank select per bank, admission against queue space,
-                         replay of the rest
+                         address split
+C (admission)     3+     bank match matrix, rank, rank select per bank, admission
+                         against queue space, replay of the rest
 queue             4+     entry at the bank output one cycle after admission
 side output       4+     side weights selected from stage C, one cycle after the
                          beat leaves stage C
@@ -46,6 +46,27 @@ side output       4+     side weights selected from stage C, one cycle after the
 A beat with no conflict reaches a bank output four cycles after it is
 accepted. Stages A and B advance whenever the next stage is free, so bubbles
 are squeezed out while stage C replays.
+
+Stage C holds two beats. The beat being admitted keeps its loop state in
+narrow registers (``c_valid_reg``, ``c_marker_reg``, ``c_read_error_reg``,
+``c_remaining_reg``, ``c_bank_reg``), and the beat behind it waits with its
+own copy (``c_waiting_reg`` and the ``wait_*`` registers). The wide payload of
+both (merged weights, addresses and side lane bits) sits in two slots, and
+``c_slot_reg`` points at the slot being admitted.
+
+* A slot is written from stage B in every cycle in which it is empty, so its
+  enable comes from registers only.
+* Stage B hands its beat over when the waiting slot is empty and holds it
+  otherwise. Its enable, and the input skid buffer's, are therefore
+  ``!(b_valid_reg && c_waiting_reg)`` and never see the admission result.
+* When the beat being admitted leaves, the loop registers load the waiting
+  beat, or the stage B beat when none waits, and ``c_slot_reg`` toggles. Only
+  these 85 (large) loop register bits take the beat-leaves decision as their
+  enable.
+
+An idle stage C takes a stage B beat straight into the admission slot, so
+the latency is unchanged. At one beat a cycle the slots alternate and the
+waiting slot stays empty.
 
 Merge
 -----
@@ -77,6 +98,8 @@ bank has an 8-entry flop queue.
   cycle.
 * A lane's rank is the number of still-remaining lanes below it that go to the
   same bank, so the remaining lanes of one bank hold ranks 0, 1, 2 and so on.
+  The same-bank matrix is compared from ``c_bank_reg`` inside stage C, which
+  saves holding it in both stage C copies.
 * Each queue has four push ports (``PUSH_PORTS``, four in both builds). Port r
   selects the lane of rank r of its bank from a one-hot lane mask. Rank r is
   taken when it is below the space, or equal to it while the bank pops. Taken
@@ -86,13 +109,10 @@ bank has an 8-entry flop queue.
   beat leaves stage C in the cycle its last lane is admitted. Lanes of rank 4
   and above always wait at least one cycle.
 * The loop of rank popcount, compare with space and update of the remaining
-  mask closes in stage C within one cycle. Ranks, lane masks, the space and
-  the payload words come from registers. ``bank_ready`` only gates the rank
-  equal to the space, the slot write enables, the count and pointer update,
-  the marker push and the stage C hold.
-
-Note that ``bank_ready`` still reaches the stage C hold, which fans out to
-the enables of stages B and C. csw_bins drives it from a register.
+  mask closes in stage C within one cycle. The lane masks, the space and the
+  payload words come from registers or a 2:1 slot select. ``bank_ready`` only
+  gates the rank equal to the space, the queue write enables, the count and
+  pointer update, the marker push and the stage C loop registers.
 
 Four ports need about half the crossbar inputs of a full eight-slot write
 (58 lane inputs and 16 rotation inputs per bank against 128). On random bins
@@ -117,8 +137,9 @@ Side bins and markers
 Reset
 -----
 
-Reset is synchronous. The valid bits of every stage, the queue pointers and
-counts, the set bit and ``side_valid`` are reset. After a reset edge
+Reset is synchronous. The valid bits of every stage, ``c_waiting_reg``,
+``c_slot_reg``, the queue pointers and counts, the set bit and ``side_valid``
+are reset. After a reset edge
 ``acc_ready``, ``bank_valid`` and ``side_valid`` are low. Data registers are
 not reset.
 
@@ -131,6 +152,8 @@ scoreboard checks the sum of every bin of a bank when that bank pops a job's
 marker, the set and read-error bit of every entry and marker, and the side
 updates one by one in order. The bound checker ``csw_conflict_checker``
 asserts the hold of both handshakes, known queue counts and ``bank_ready``,
+a waiting beat only behind an active one and kept until that one leaves,
+stage B held while the waiting slot is full,
 queue occupancy within 8, space for a marker in every queue, the set order per
 bank, nonzero weights and the idle outputs after reset. An undriven queue
 input turns the counts unknown right after reset and fails
@@ -179,13 +202,18 @@ and 2,604 ps (``make synth SYNTH_UNITS=csw_conflict``):
 =====  ===========  ======  =========
 Build  Worst slack  Cells   Registers
 =====  ===========  ======  =========
-large  1,044 ps     78,316  9,160
-small  1,151 ps     16,661  3,303
+large  1,037 ps     83,690  9,786
+small  1,141 ps     17,611  3,459
 =====  ===========  ======  =========
 
 Every one of the 200 worst endpoints starts at ``bank_ready`` with the 781 ps
-input budget and runs through the stage C hold into the stage B and C
-enables. Between registers the layout estimate puts the stage B add at
-866 ps, the merge tree at 841 ps and the admission loop into the queue counts
-at 833 ps. The bank queue storage (16 x 8 entries of 43 bits) and the lane
-to rank crossbar are about half of the large build's cells.
+input budget and ends at the stage C loop registers or the queue counts. The
+bank queue storage (16 x 8 entries of 43 bits) and the lane to rank crossbar
+are about half of the large build's cells.
+
+In the whole large design (``make synth SYNTH_BUILDS=large``) the worst path
+inside the unit runs from ``c_bank_reg`` into a queue count with 1,138 ps of
+slack. The second payload slot costs about 600 registers. The admission
+result must not reach the enables of the wide stage B and input skid
+registers, because in the whole design that fan-out missed the period by
+215 ps.
