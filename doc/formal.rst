@@ -21,7 +21,7 @@ Harness                                Unit and size
 ``make formal`` runs every task listed in ``formal/formal.mk``, in parallel.
 A task passes only when SymbiYosys reports PASS. A failed assertion, an
 elaboration error or the 300-second time-out of a task fails the target. On
-eight cores the whole target took about 110 s.
+eight cores the whole target took about 85 s.
 
 Private bin unit
 ----------------
@@ -137,14 +137,17 @@ the eight shared bins and the two side bins of each set.
   ``{bank_addr, bank}`` of its ``bank_set``, and a side update on
   ``side_*`` takes its weight off its side bin of ``side_set``.
 * What the unit holds is split by stage: the skid buffer (both entries),
-  the head lanes of stage B as carry-save pairs, the lanes of stage C not yet
-  admitted and its side lanes, the side output register, and the occupied
-  slots of each bank queue. The set of a stage follows from the set bit and
-  the markers ahead of it.
+  the head lanes of stage B as carry-save pairs, stage C, the side output
+  register, and the occupied slots of each bank queue. Stage C holds the
+  lanes not yet admitted and the side lanes of the beat being admitted, and
+  the kept and side lanes of the beat waiting in the other payload slot.
+  The set of a stage follows from the set bit and the markers ahead of it,
+  and the waiting beat counts as one stage behind the beat being admitted.
 
 Besides the total balance, the harness keeps one balance per stage, moved by
-the transfers between stages (skid to B, B to C, C to the queues and to the
-side output, queue to bank output). Each stage balance must equal what that
+the transfers between stages (skid to B, B to either stage C slot, C to the
+queues and to the side output, queue to bank output). A waiting beat that
+moves into the admission slot stays within the stage C balance. Each stage balance must equal what that
 stage holds, and the stage balances must add up to the total. The harness
 also counts markers accepted at the input, pushed at stage C and popped by
 each bank.
@@ -171,14 +174,15 @@ Property                    Meaning                                           Ta
                             set of the job after the markers that bank has    account
                             popped, and a side update the set of the job
                             after the markers pushed
-``assert_jobs_in_flight``   the markers in the skid buffer and stages B and   all but
-                            C account for every marker accepted but not yet   account
-                            pushed
+``assert_jobs_in_flight``   the markers in the skid buffer, stage B and both  all but
+                            stage C slots account for every marker accepted   account
+                            but not yet pushed
 ``assert_stages``,          supporting invariants: stage contents (markers    every task
 ``assert_queues``           carry no lanes, one side class per lane and one
-                            lane per class, rank masks that match the
-                            banks), queue pointers, and set bits in every
-                            queue that change only after a marker
+                            lane per class in both stage C slots, no waiting
+                            beat without a beat being admitted), queue
+                            pointers, and set bits in every queue that
+                            change only after a marker
 ==========================  ================================================  ==========
 
 The account task checks every property above except the order group, which
@@ -205,12 +209,12 @@ Results
 =======  ==============  ============  ===========  =================
 Task     Engine          Depth         Run time     Result
 =======  ==============  ============  ===========  =================
-order    smtbmc yices    k-induction   about 2 min  pass (unbounded)
-skid     smtbmc yices    k-induction   about 2 min  pass (unbounded)
-b        smtbmc yices    k-induction   about 2 min  pass (unbounded)
-c        smtbmc yices    k-induction   about 3 min  pass (unbounded)
-side     smtbmc yices    k-induction   about 2 min  pass (unbounded)
-account  abc bmc3        8             about 45 s   pass (bounded)
+order    smtbmc yices    k-induction   about 40 s   pass (unbounded)
+skid     smtbmc yices    k-induction   about 30 s   pass (unbounded)
+b        smtbmc yices    k-induction   about 35 s   pass (unbounded)
+c        smtbmc yices    k-induction   about 45 s   pass (unbounded)
+side     smtbmc yices    k-induction   about 30 s   pass (unbounded)
+account  abc bmc3        8             about 25 s   pass (bounded)
 ledger   smtbmc yices    k-induction   over 5 min   undecided
 queues   smtbmc yices    k-induction   over 5 min   undecided
 =======  ==============  ============  ===========  =================
@@ -327,6 +331,8 @@ All three pass. The first simulation run found that ``assert_marker_order`` in
 the private harness compared a 5-bit difference at 32 bits, so it failed once
 the marker counters wrapped. The difference is now taken at 5 bits. Removing
 the side output register from the conflict account made ``assert_conserved``
-fail within the first thousand cycles, and a reference that is not cleared
+fail within the first thousand cycles, leaving the waiting stage C beat out
+of the stage C holding made ``assert_c_account`` and ``assert_conserved``
+fail within the first 50 cycles, and a reference that is not cleared
 by a read made ``assert_read_value`` fail, so both checks are seen to bite in
 simulation.
