@@ -51,82 +51,62 @@ net with a large fan-out looks slower than it will be after layout.
 Unit results
 ------------
 
-Measured on the RTL as of commit ``8181e19``, and csw_regs as of ``b69a28c``. Slack in ps at the slow corner.
+Slack in ps at the slow corner. Each unit row was measured on the RTL of the
+commit named in it, and that unit's RTL has not changed since.
 
-===============  =====  ===========  =======  ======  =================================================
-Unit             Build  Worst slack  Cells    Macros  Measured by
-===============  =====  ===========  =======  ======  =================================================
-csw_regs         large  835.7        23,871   0       ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=large``
-csw_regs         small  851.5        24,372   0       ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=small``
-csw_fetch        large  775.7        7,121    0       ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=large``
-csw_fetch        small  833.4        4,049    0       ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=small``
-csw_index        large  1,139.0      28,580   0       ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=large``
-csw_index        small  1,193.8      10,923   0       ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=small``
-csw_private      large  817.2        43,283   16      ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=large``
-csw_private      small  848.7        33,341   0       ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=small``
-csw_conflict     large  1,044.2      78,316   0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=large``
-csw_conflict     small  1,150.8      16,661   0       ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=small``
-csw_bins         large  1,247.6      24,780   64      ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=large``
-csw_bins         small  1,322.8      12,506   16      ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=small``
-csw_out          large  -85.6        35,326   0       ``make synth SYNTH_UNITS=csw_out SYNTH_BUILDS=large``
-csw_out          small  1,170.8      16,427   0       ``make synth SYNTH_UNITS=csw_out SYNTH_BUILDS=small``
-===============  =====  ===========  =======  ======  =================================================
+============  =====  ===========  =======  ======  ========  =================================================
+Unit          Build  Worst slack  Cells    Macros  Commit    Measured by
+============  =====  ===========  =======  ======  ========  =================================================
+csw_regs      large  835.7        23,871   0       69506d4   ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=large``
+csw_regs      small  851.5        24,372   0       69506d4   ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=small``
+csw_fetch     large  775.7        7,121    0       8181e19   ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=large``
+csw_fetch     small  833.4        4,049    0       8181e19   ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=small``
+csw_index     large  1,139.0      28,580   0       8181e19   ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=large``
+csw_index     small  1,193.8      10,923   0       8181e19   ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=small``
+csw_private   large  817.2        43,283   16      8181e19   ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=large``
+csw_private   small  848.7        33,341   0       8181e19   ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=small``
+csw_conflict  large  1,037        83,690   0       fcbbfc0   ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=large``
+csw_conflict  small  1,141        17,611   0       fcbbfc0   ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=small``
+csw_bins      large  1,250.1      --       64      9db3c03   ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=large``
+csw_bins      small  1,314.6      --       16      9db3c03   ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=small``
+csw_out       large  633.9        --       0       c96c93c   ``make synth SYNTH_UNITS=csw_out SYNTH_BUILDS=large``
+csw_out       small  1,185.9      --       0       c96c93c   ``make synth SYNTH_UNITS=csw_out SYNTH_BUILDS=small``
+============  =====  ===========  =======  ======  ========  =================================================
 
-Failing paths
--------------
-
-csw_out (large)
-  24 endpoints fail, all in the combine step. The worst is the high partial
-  product of the 29x19 multiply (``u_combine.y_reg`` to
-  ``u_combine.cosine_high_reg`` and ``sine_high_reg``, 14x19 bits, -85.6 ps).
-  Each ``y_reg`` bit drives 29 loads with a 336 ps slew before buffering.
-  Next is the sum of the two half sums (``real_low_reg`` and ``imag_low_reg``
-  to ``real_low_sum_reg`` and ``imag_low_sum_reg``, 50 bits, -30 ps), which
-  synthesis built as a ripple chain. The multiply should be split into three
-  partial products, or its partial products kept in carry-save form into the
-  next stage, and the 50-bit sum should be split over two stages with a
-  registered carry. The small build, with one word per beat, passes, and
-  the large unit closes in layout (see below), so these paths have little
-  margin rather than a fault.
+A dash marks a cell count that was not recorded for that run.
 
 Whole design
 ------------
 
-Both builds synthesize whole (RTL as of commit ``b69a28c``), and both miss
-the clock in synthesis. Slack is in ps at the slow corner, before any
-buffering by the layout.
+Both builds synthesize whole and meet 2,604 ps at the slow corner, before
+any buffering by the layout. These figures were measured on commit
+``d7a6473``.
 
 ======  ===========  ==============  =======  ======  =================================
 Build   Worst slack  Total negative  Cells    Macros  Measured by
 ======  ===========  ==============  =======  ======  =================================
-large   -162.2       -8,904.7        216,199  80      ``make synth SYNTH_BUILDS=large``
-small   -48.2        -217.1          107,704  16      ``make synth SYNTH_BUILDS=small``
+large   955.8        0               234,031  80      ``make synth SYNTH_BUILDS=large``
+small   132.0        0               111,122  16      ``make synth SYNTH_BUILDS=small``
 ======  ===========  ==============  =======  ======  =================================
 
 The 80 macros of the large build are 64 for the shared bins and 16 for the
-private bins.
+private bins. The worst large paths start at ``m_axi_awready`` and
+``m_axi_arready`` and carry the 30% input budget of the SDC. The worst small
+path is the side-bin accumulate of csw_bins (``side_weight_reg`` to the
+48-bit side bin, 40 cells).
 
-Failing paths of the large build (all 200 endpoints that the report lists):
+Earlier runs missed the clock in three places, each fixed in the RTL:
 
-* The bank accumulate in csw_bins (``add_near_hit_reg`` to
-  ``write_value_reg``, most of the failing endpoints, in banks 3, 6, 7 and
-  15). The forward of the value just written back into the adder is a
-  one-cycle loop of a three-way select, a 49-bit add and the overflow clamp.
-  The unit alone passes with over a nanosecond to spare, so the loop is
-  sensitive to how synthesis sizes it. The clamp should leave the loop (the
-  unclamped sum and an overflow flag forwarded, the clamp applied on the
-  write side), or the add split into two halves with a carry select.
-* The combine step of csw_out, the same paths as in the unit (products from
-  ``y_reg`` and the 50-bit sums of the half sums), with the same fix.
-
-Failing paths of the small build (11 endpoints):
-
-* ``m_axi_awready`` to ``u_out.u_write.walk_addr_reg`` (-48.2 ps). The
-  40-bit next burst address is added after the handshake. It should be
-  computed ahead from registered state, so that ``awready`` only selects it.
-* ``u_out.u_combine.fresh_reg`` to ``spectrum_reg`` (-18.9 ps), the
-  spectrum accumulate, which should get its operands registered one stage
-  earlier.
+* the bank accumulate of csw_bins, a one-cycle loop of a select, a 49-bit add
+  and the clamp (the clamp left the loop, and the add is split into three
+  carry-select parts);
+* the combine step of csw_out, 29x19 multiplies and 50-bit sums that
+  synthesis built as ripple chains (products and sums are now kept in
+  carry-save form with a split final add), and the next burst address after
+  ``awready`` (now computed ahead);
+* the admission loop of csw_conflict inside the whole design, whose result
+  was the load enable of every earlier stage's wide registers (stage C now
+  holds two beats, so the earlier stages advance on registered state).
 
 Layout
 ------
@@ -147,28 +127,19 @@ csw_fetch     large  743.09    53.80    878.15    3.74     0      0         prov
 csw_index     large  1,000.08  81.52    1,416.73  15.68    0      0         proved
 csw_conflict  large  415.19    79.41    1,150.47  15.71    0      0         proved
 csw_out       large  204.86    74.19    751.42    13.67    0      0         proved
-csw_bins      large  --        --       --        --       8,222  --        not run
+csw_bins      large  --        --       --        --       2,436  --        not run
 csw_private   small  645.02    64.64    834.34    11.14    0      0         proved
-csw_bins      small  --        --       --        --       2,224  --        not run
+csw_bins      small  996.15    62.92    1,407.56  9.67     0      0         proved
 ============  =====  ========  =======  ========  =======  =====  ========  ===========
 
 Each row was measured by ``make pnr PNR_UNITS=<unit> PNR_BUILD=<build>``,
 with slack in ps.
-The csw_out layout closes with 205 ps to spare, although its synthesis
-figure above is negative, because the layout buffers the high fan-out nets
-that the synthesis report times unbuffered. The csw_bins layout does not
-close. The router leaves 8,222 violations, 89% of them on M4, where every
-pin and the power rails of the ``fakeregfile_128x64`` lie. 57% involve
-``VDD`` or ``VSS``, and 31% name a register file. Extraction then refuses
-the layout, so no slack is reported. A trial with a 6 um halo (``make
-pnr-csw_bins.large MACRO_PLACE_HALO="6 6"``) left 8,492 violations of the
-same kinds, and the small build (``make pnr PNR_UNITS=csw_bins
-PNR_BUILD=small``, 16 register files) left 2,224, every one of them within
-0.5 um of the left or right edge of a register file. So the fault is pin
-access at the register file edge, where the signal pins sit between the ends
-of the M4 power rails, and more room alone does not cure it. The next steps
-are to keep the power grid and other routes off the pin edges (routing
-blockages or a macro grid that stops short of them) and to place the
-register files with their pin edges facing open channels.
-
-csw_regs and the large csw_private were not laid out yet.
+The csw_conflict and csw_out rows were measured before the timing changes of
+those units named above, and have not been run again. The csw_bins layout
+places each bank's two register files back to back with their pin edges
+outward, each pin on an M4 track halfway between two M5 tracks and about
+2 um from the M5 power stripes, with a 3 um halo. That closes the small build.
+The large build still leaves 2,436 router violations (8,222 before the
+placement change), spread over most register file pin edges, and extraction
+then refuses the layout. csw_regs and the large csw_private were not laid
+out.
