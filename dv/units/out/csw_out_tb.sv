@@ -293,7 +293,7 @@ module tb;
   // A spectral job whose sums sit exactly on a rounding boundary, so that an
   // error of one unit in either sum changes an output word. Two phases of each
   // pair are moved so that RE and IM land on their targets modulo 2^13.
-  function automatic void boundary_job(input int width, input bit below);
+  task automatic boundary_job(input int width, input bit below);
     csw_out_job job;
     int half;
     longint real_sum;
@@ -372,7 +372,7 @@ module tb;
       boundary_pairs++;
     end
     build_words(job);
-  endfunction
+  endtask
 
   function automatic void random_job(input bit errors_on);
     int kind;
