@@ -37,55 +37,44 @@ annotated sources.
 Results
 -------
 
-The figures below are from one ``make coverage`` run, which took 19 minutes
-on 8 cores while the machine carried other work. Of 132 tests, 99 passed
-and 33 failed, so the figures hold the coverage of the passing tests only
-and the target fails.
+The figures below are from the ``make coverage`` run of ``make ci`` on
+commit ``30129de``, 159 tests on 8 cores in about 17 minutes. 158 passed.
+``top-small-measure-spectral`` failed as it does in ``make test`` (it is on
+the known-issues list), so its coverage is not counted, and the target
+passed.
 
 =======  ================  ================
 Build    Lines             Branches
 =======  ================  ================
-large    2527/2566, 98.5%  1420/1448, 98.1%
-small    2525/2567, 98.4%  1420/1452, 97.8%
-both     2530/2569, 98.5%  1298/1318, 98.5%
+large    2523/2567, 98.3%  1541/1565, 98.5%
+small    2522/2566, 98.3%  1377/1395, 98.7%
+both     2524/2568, 98.3%  1256/1261, 99.6%
 =======  ================  ================
 
-Files below 90% in both builds together are ``csw_bins_bank.v`` (branches
-87.5%) and ``csw_conflict_tree.v`` (lines 3.7%). The uncounted lines of
-``csw_conflict_tree.v`` are in constant functions that are evaluated at
-elaboration only.
+The generated twiddle table (``csw_twiddle_rom.v``) holds 1,591 of the
+lines and 528 of the branches, all covered. Without it, both builds together
+reach 933 of 977 lines (95.5%) and 728 of 733 branches (99.3%).
 
-Every failure is an assertion of the bins checker that fails under Verilator
-only:
-
-* ``csw_bins_checker.sv`` line 64, ``assert_payload_stable``, in all ten bins
-  unit tests.
-* ``csw_bins_checker.sv`` line 106, ``assert_release_clears``, for set 1 in
-  the top-level tests ``hist-random``, ``hist-offsets``, ``hist-tiles``,
-  ``hist-full-bins``, ``hist-hazard``, ``write-stall``, ``mixed``,
-  ``read-error``, ``write-error`` and ``reset`` of both builds,
-  ``hist-sweep`` of the large build and ``descriptor-reuse`` and
-  ``measure-spectral`` of the small build.
-
-Both properties use a wire declared inside a generate loop of the checker
-(``payload`` and ``released``). With the expression written into the property
-instead, the bins unit tests pass under Verilator, so the checker must be
-changed before these tests add their coverage.
+Files below 90% in both builds together are ``csw_conflict_tree.v`` (1 of 27
+lines) and ``csw_out_csa.v`` (1 of 15 lines). Their uncounted lines are in
+constant functions and generate loops that run at elaboration only. In the
+large build alone ``csw_bins.v`` has 55 of 68 branches (80.9%); the arms not
+taken there are taken by the small build's runs, and both builds together
+cover every branch of the file.
 
 Exclusions
 ----------
 
 ``dv/coverage/exclusions.txt`` holds one line per excluded point with its
-reason. It is empty. Nothing is excluded while testbenches fail, because the
-uncovered code cannot be judged unreachable from an incomplete run.
+reason. It is empty: the figures above hold every point.
 
 Cover points
 ------------
 
-Of the 82 bins of the covergroups in ``csw_coverage``, 71 were hit over both
-builds (68 in the large build, 54 in the small one). The bins not hit are the
-read error and the write error of a job, more than the ``several`` tile
-count, and the odd first-byte offsets from 17 to 31. The tests that cover
-them (``read-error``, ``write-error``, ``hist-tiles``, ``hist-offsets``)
-failed under Verilator, so their samples are not counted. Merges, bank
-conflicts and flush races have no cover point at the ports.
+All 82 bins of the covergroups in ``csw_coverage`` were hit over both builds
+(79 in the large build, 57 in the small one, whose four lanes and narrower
+bus cannot reach some bins). Merges, bank conflicts and flush races are
+internal. They are counted by the bound cover modules
+``csw_cover_conflict_checker.sv`` and ``csw_cover_private_checker.sv``,
+whose points and the tests that hit them are listed in the verification
+plan.

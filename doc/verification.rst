@@ -350,12 +350,7 @@ for end-flush offsets 2 to 5. An offset of 1 before the end flush cannot
 occur, because the marker takes a cycle. Both tests fail when an offset is
 never met.
 
-Both cover modules pass Verilator 5.052 lint with ``--timing``, ``--assert``
-and ``--coverage-user``. The conflict unit bench (replay scenario) and the
-private unit bench (spacing, flush-race and hot-sweep) built with them and
-passed, and their covergroups and cover properties reached the coverage
-database. The private race counts matched the ones above. The top-level bench
-built with them as well, but its hist-sweep run stopped at an assertion of
-the bins checker (``assert_release_clears``) before the end of simulation, so
-it left no counts. We have not yet rebuilt it without the cover modules to
-see whether that failure depends on them.
+Both cover modules build under Verilator 5.052 with ``--timing``,
+``--assert`` and ``--coverage-user``, and ``make coverage`` runs every test
+with them compiled in, so their covergroups and cover properties reach the
+coverage database as well.

@@ -107,7 +107,7 @@ Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth`, details in
 | small | +132.0 ps | 111,122 | 16 `fakeregfile_128x64` |
 
 Coverage and proofs are described in `doc/coverage.rst` and
-`doc/formal.rst`; the last `make coverage` gave 98.3% of lines and 99.5% of branches of
+`doc/formal.rst`; the last `make coverage` gave 98.3% of lines and 99.6% of branches of
 `rtl/` over both builds, with no exclusion.
 
 ## Known issues
