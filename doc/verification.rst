@@ -234,9 +234,9 @@ Running
 
 ``make test`` runs every test above on both builds with seed 1 (large) and 2
 (small). The two ``random-init`` tests pass the simulator's random initial
-state option from ``tools/tools.mk`` with the same seed. The testbench also builds in Verilator 5.052 with ``--timing``,
-``--assert`` and ``--coverage-user`` for the coverage target, and we have run
-a subset of the tests there. Further seeds can be tried by calling
+state option from ``tools/tools.mk`` with the same seed. ``make coverage``
+builds the same testbenches in Verilator 5.052 and runs every test there too
+(see the coverage notes). Further seeds can be tried by calling
 ``dv/scripts/run_sim.sh`` with the same arguments and another seed.
 
 Internal cover points
