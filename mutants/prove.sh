@@ -6,23 +6,12 @@ cd "$(dirname "$0")/.."
 id=$1
 module=$2
 work=$3
-row=$(grep -P "^$id\t" mutants/table.tsv)
-file=$(echo "$row" | cut -f2)
-number=$(echo "$row" | cut -f3)
-new=$(echo "$row" | cut -f6)
+file=$(grep -P "^$id\t" mutants/table.tsv | cut -f2)
 rm -rf "$work"
 mkdir -p "$work"
 cp "$file" "$work/gold.v"
 cp "$file" "$work/gate.v"
-line=$(sed -n "${number}p" "$file")
-indent=${line%%[! ]*}
-python3 - "$work/gate.v" "$number" "$indent$new" <<'PY'
-import sys
-path, number, text = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-lines = open(path).read().split("\n")
-lines[number - 1] = text
-open(path, "w").write("\n".join(lines))
-PY
+python3 mutants/apply.py "$id" "$work/gate.v"
 include=$(pwd)/rtl/include
 cat >"$work/$id.eqy" <<EQY
 [gold]

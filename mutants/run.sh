@@ -24,7 +24,7 @@ ids=("$@")
 killed=0
 survived=0
 broken=0
-while IFS=$'\t' read -r id file number kind old new test; do
+while IFS=$'\t' read -r id file _ _ _ _ test; do
   case "$id" in \#* | "") continue ;; esac
   if [ ${#ids[@]} -gt 0 ]; then
     [[ " ${ids[*]} " == *" $id "* ]] || continue
@@ -35,31 +35,12 @@ while IFS=$'\t' read -r id file number kind old new test; do
   rm -rf "$copy"
   mkdir -p "$copy"
   git ls-files -z | xargs -0 cp --parents -t "$copy"
-  line=$(sed -n "${number}p" "$copy/$file")
-  stripped=$(echo "$line" | sed 's/^ *//')
-  if [ "$stripped" != "$old" ]; then
-    # The line moved: take the only line of the file with the same text.
-    matches=$(grep -n -F -x -e "$old" <(sed 's/^ *//' "$copy/$file") | cut -d: -f1)
-    if [ "$(echo "$matches" | grep -c .)" -eq 1 ]; then
-      number=$matches
-      line=$(sed -n "${number}p" "$copy/$file")
-      stripped=$old
-    fi
-  fi
-  if [ "$stripped" != "$old" ]; then
-    echo "GONE $id $file:$number"
+  if ! python3 mutants/apply.py "$id" "$copy/$file"; then
     printf '%s\tgone\n' "$id" >>"$results"
     broken=$((broken + 1))
+    rm -rf "$copy"
     continue
   fi
-  indent=${line%%[! ]*}
-  python3 - "$copy/$file" "$number" "$indent$new" <<'PY'
-import sys
-path, number, text = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-lines = open(path).read().split("\n")
-lines[number - 1] = text
-open(path, "w").write("\n".join(lines))
-PY
   if ! (cd "$copy" && make --no-print-directory elab >"$root/$work/$id.elab" 2>&1); then
     echo "NOBUILD $id: the design read refuses it, see $work/$id.elab; take the row out of the table"
     printf '%s\tnobuild\n' "$id" >>"$results"
@@ -85,7 +66,7 @@ PY
       echo "WAIVED $id ($(grep -E "^$id\b" mutants/waivers.txt | cut -f2-))"
       printf '%s\twaived\n' "$id" >>"$results"
     else
-      echo "SURVIVED $id $file:$number ($test)"
+      echo "SURVIVED $id $file ($test)"
       printf '%s\tsurvived\n' "$id" >>"$results"
       survived=$((survived + 1))
     fi
