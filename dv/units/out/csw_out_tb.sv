@@ -181,9 +181,21 @@ module tb;
     return low;
   endfunction
 
+  // Exact RE and IM sums of one pair, before rounding.
+  function automatic void pair_sums(input csw_out_job job, input int pair, output longint real_sum,
+                                    output longint imag_sum);
+    int half;
+    half = job.width / 2;
+    real_sum = 0;
+    imag_sum = 0;
+    for (int phase = 0; phase < half; phase++) begin
+      real_sum += signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b0);
+      imag_sum -= signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b1);
+    end
+  endfunction
+
   // Expected output words of a job, straight from the output rules.
   function automatic void build_words(csw_out_job job);
-    int half;
     longint real_sum;
     longint imag_sum;
     job.words.delete();
@@ -193,14 +205,8 @@ module tb;
       job.words.push_back(sign48(job.side_values[1]));
       return;
     end
-    half = job.width / 2;
     for (int pair = 0; pair < job.pairs; pair++) begin
-      real_sum = 0;
-      imag_sum = 0;
-      for (int phase = 0; phase < half; phase++) begin
-        real_sum += signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b0);
-        imag_sum -= signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b1);
-      end
+      pair_sums(job, pair, real_sum, imag_sum);
       job.words.push_back((real_sum + 4096) >>> 13);
       job.words.push_back((imag_sum + 4096) >>> 13);
     end
@@ -311,48 +317,36 @@ module tb;
     job = new_job(1'b0, 1'b1, width, 8, 0, 1'b0);
     half = width / 2;
     target = below ? 4095 : 4096;
-    for (int pair = 0; pair < 8; pair++) begin
-      found = 1'b0;
-      for (int first = 0; first < half && !found; first++) begin
-        for (int second = first + 1; second < half && !found; second++) begin
-          determinant = twiddle(half, first, 1'b0) * twiddle(half, second, 1'b1) -
-              twiddle(half, second, 1'b0) * twiddle(half, first, 1'b1);
-          if (determinant % 2 != 0) begin
-            chosen[0] = first;
-            chosen[1] = second;
-            found = 1'b1;
-          end
+    // Two phases whose twiddle matrix is invertible modulo 2^13; they depend
+    // on N alone.
+    found = 1'b0;
+    for (int first = 0; first < half && !found; first++) begin
+      for (int second = first + 1; second < half && !found; second++) begin
+        determinant = twiddle(half, first, 1'b0) * twiddle(half, second, 1'b1) -
+            twiddle(half, second, 1'b0) * twiddle(half, first, 1'b1);
+        if (determinant % 2 != 0) begin
+          chosen[0] = first;
+          chosen[1] = second;
+          found = 1'b1;
         end
       end
-      if (!found) continue;
-      for (int index = 0; index < 2; index++) begin
-        cosine[index] = twiddle(half, chosen[index], 1'b0);
-        sine[index] = twiddle(half, chosen[index], 1'b1);
-      end
-      real_sum = 0;
-      imag_sum = 0;
-      for (int phase = 0; phase < half; phase++) begin
-        real_sum += signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b0);
-        imag_sum -= signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b1);
-      end
-      // Solve C0*a + C1*b = real_need and -(S0*a + S1*b) = imag_need modulo 2^13
-      real_need = (target - real_sum) & 8191;
-      imag_need = (imag_sum - target) & 8191;
-      determinant = (cosine[0] * sine[1] - cosine[1] * sine[0]) & 8191;
-      inverse = inverse_mod_8192(determinant);
-      step[0] = ((real_need * sine[1] - imag_need * cosine[1]) * inverse) & 8191;
-      step[1] = ((imag_need * cosine[0] - real_need * sine[0]) * inverse) & 8191;
+    end
+    if (!found) return;
+    for (int index = 0; index < 2; index++) begin
+      cosine[index] = twiddle(half, chosen[index], 1'b0);
+      sine[index] = twiddle(half, chosen[index], 1'b1);
+    end
+    determinant = (cosine[0] * sine[1] - cosine[1] * sine[0]) & 8191;
+    inverse = inverse_mod_8192(determinant);
+
+    for (int pair = 0; pair < 8; pair++) begin
+      // Halve the two phase bins so that the step below keeps them in range.
       for (int index = 0; index < 2; index++) begin
         job.bin_values[pair*half+chosen[index]] =
-            signed_y(job.bin_values[pair*half+chosen[index]]) / 2 + step[index];
+            signed_y(job.bin_values[pair*half+chosen[index]]) / 2;
       end
-      // The halving above changed the sums, so solve once more on the result.
-      real_sum = 0;
-      imag_sum = 0;
-      for (int phase = 0; phase < half; phase++) begin
-        real_sum += signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b0);
-        imag_sum -= signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b1);
-      end
+      pair_sums(job, pair, real_sum, imag_sum);
+      // Solve C0*a + C1*b = real_need and -(S0*a + S1*b) = imag_need modulo 2^13
       real_need = (target - real_sum) & 8191;
       imag_need = (imag_sum - target) & 8191;
       step[0] = ((real_need * sine[1] - imag_need * cosine[1]) * inverse) & 8191;
@@ -360,12 +354,7 @@ module tb;
       for (int index = 0; index < 2; index++) begin
         job.bin_values[pair*half+chosen[index]] += step[index];
       end
-      real_sum = 0;
-      imag_sum = 0;
-      for (int phase = 0; phase < half; phase++) begin
-        real_sum += signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b0);
-        imag_sum -= signed_y(job.bin_values[pair*half+phase]) * twiddle(half, phase, 1'b1);
-      end
+      pair_sums(job, pair, real_sum, imag_sum);
       if (((real_sum - target) & 8191) != 0 || ((imag_sum - target) & 8191) != 0) begin
         fail($sformatf("boundary job N %0d pair %0d missed its rounding boundary", width, pair));
       end
