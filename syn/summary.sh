@@ -3,7 +3,7 @@
 # Fails if a report is missing or unparsed, or if setup slack is negative.
 set -u
 dir=$1
-for report in worst_slack.rpt wns.rpt area.rpt timing.rpt; do
+for report in worst_slack.rpt wns.rpt tns.rpt area.rpt timing.rpt; do
   [ -s "$dir/$report" ] || { echo "missing report $dir/$report"; exit 1; }
 done
 slack=$(awk '$1 == "worst" && $2 == "slack" {print $3; exit}' "$dir/worst_slack.rpt")
