@@ -18,7 +18,7 @@ include $(sort $(wildcard dv/units/*/unit.mk))
 include $(wildcard dv/tb/tests.mk)
 
 # Coverage, formal proofs and protocol models
-include $(wildcard dv/coverage/coverage.mk formal/formal.mk model/model.mk)
+include $(wildcard dv/coverage/coverage.mk formal/formal.mk model/model.mk dv/gls/gls.mk)
 
 .PHONY: all ci lint test elab coverage formal mutants synth pnr model clean $(addprefix test-,$(TESTS))
 
