@@ -32,7 +32,9 @@ module csw_out_combine #(
   localparam REAL_ROWS = TWIDDLE_WIDTH + 1;  // one row per twiddle bit, constant
   localparam IMAG_ROWS = TWIDDLE_WIDTH + 2;  // and Y itself
   localparam [ACC_WIDTH-1:0] ROW_SIGNS = {
-    {(ACC_WIDTH - TWIDDLE_WIDTH - Y_WIDTH + 1) {1'b0}}, {TWIDDLE_WIDTH{1'b1}}, {(Y_WIDTH - 1) {1'b0}}
+    {(ACC_WIDTH - TWIDDLE_WIDTH - Y_WIDTH + 1) {1'b0}},
+    {TWIDDLE_WIDTH{1'b1}},
+    {(Y_WIDTH - 1) {1'b0}}
   };
   localparam [ACC_WIDTH-1:0] Y_SIGN = {
     {(ACC_WIDTH - Y_WIDTH) {1'b0}}, 1'b1, {(Y_WIDTH - 1) {1'b0}}
@@ -121,9 +123,9 @@ module csw_out_combine #(
   // of the sign of Y to one gate a row. The twiddle sign bit weighs -2^18,
   // so its row is ~Y << 18 with a correction of 2^18, which fits in the
   // zero low bits of the constant.
-  wire [ACC_WIDTH-1:0] real_save[0:WORDS_PER_BEAT-1];
+  wire [ACC_WIDTH-1:0] real_save [0:WORDS_PER_BEAT-1];
   wire [ACC_WIDTH-1:0] real_carry[0:WORDS_PER_BEAT-1];
-  wire [ACC_WIDTH-1:0] imag_save[0:WORDS_PER_BEAT-1];
+  wire [ACC_WIDTH-1:0] imag_save [0:WORDS_PER_BEAT-1];
   wire [ACC_WIDTH-1:0] imag_carry[0:WORDS_PER_BEAT-1];
 
   genvar bit_index;
@@ -436,10 +438,18 @@ module csw_out_combine #(
       {{(HIGH_WIDTH - 1) {1'b0}}, real_second_low_reg[LOW_WIDTH]};
   wire [HIGH_WIDTH-1:0] imag_second_high = imag_second_high_save_reg + imag_second_high_carry_reg +
       {{(HIGH_WIDTH - 1) {1'b0}}, imag_second_low_reg[LOW_WIDTH]};
-  wire [ACC_WIDTH-1:ROUND_SHIFT] real_first = {real_first_high, real_first_low_reg[LOW_WIDTH-1:ROUND_SHIFT]};
-  wire [ACC_WIDTH-1:ROUND_SHIFT] imag_first = {imag_first_high, imag_first_low_reg[LOW_WIDTH-1:ROUND_SHIFT]};
-  wire [ACC_WIDTH-1:ROUND_SHIFT] real_second = {real_second_high, real_second_low_reg[LOW_WIDTH-1:ROUND_SHIFT]};
-  wire [ACC_WIDTH-1:ROUND_SHIFT] imag_second = {imag_second_high, imag_second_low_reg[LOW_WIDTH-1:ROUND_SHIFT]};
+  wire [ACC_WIDTH-1:ROUND_SHIFT] real_first = {
+    real_first_high, real_first_low_reg[LOW_WIDTH-1:ROUND_SHIFT]
+  };
+  wire [ACC_WIDTH-1:ROUND_SHIFT] imag_first = {
+    imag_first_high, imag_first_low_reg[LOW_WIDTH-1:ROUND_SHIFT]
+  };
+  wire [ACC_WIDTH-1:ROUND_SHIFT] real_second = {
+    real_second_high, real_second_low_reg[LOW_WIDTH-1:ROUND_SHIFT]
+  };
+  wire [ACC_WIDTH-1:ROUND_SHIFT] imag_second = {
+    imag_second_high, imag_second_low_reg[LOW_WIDTH-1:ROUND_SHIFT]
+  };
 
   // SPECTRUM WORDS
   reg [SPECTRUM_WIDTH-1:0] spectrum_reg[0:OUTPUTS-1];
