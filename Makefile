@@ -29,8 +29,24 @@ ci: lint test elab coverage formal mutants
 
 # LINT
 LINT_WAIVERS := rtl/lint_waivers.vlt
+# Every Verilog source under rtl/ must keep the formatter's default layout. The
+# formatter exits with success on a syntax error, so any message it prints fails.
+LINT_FORMAT_FILES = $(shell find rtl -type f \( -name '*.v' -o -name '*.vh' -o -name '*.sv' \) | sort)
 lint:
 	@mkdir -p $(BUILD)/lint
+	@command -v verible-verilog-format >/dev/null || { echo "missing tool: verible-verilog-format"; exit 1; }
+	@[ -n "$(strip $(LINT_FORMAT_FILES))" ] || { echo "no RTL files found for the format check"; exit 1; }
+	@echo "lint format rtl"; \
+	status=0; \
+	for file in $(LINT_FORMAT_FILES); do \
+	  report=$$(verible-verilog-format --verify $$file 2>&1); \
+	  if [ $$? -ne 0 ] || [ -n "$$report" ]; then \
+	    echo "format differs: $$file"; \
+	    [ -n "$$report" ] && echo "$$report"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
 	@for build in $(BUILDS); do \
 	  echo "lint verilator $$build"; \
 	  verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$$build.f $(MACRO_MODELS) \
