@@ -199,6 +199,10 @@ package csw_model_pkg;
       return (job.pairs_m1 + 1) * (job.width / 2 + 2);
     endfunction
 
+    function int output_beats(csw_job job);
+      return (word_count(job) + words_per_beat - 1) / words_per_beat;
+    endfunction
+
     function longint unsigned row_address(csw_job job, int row);
       return (job.source + longint'(row) * job.stride) & ADDR_MASK;
     endfunction

@@ -2,6 +2,8 @@ package csw_tb_env_pkg;
   import csw_model_pkg::*;
   import csw_tb_pkg::*;
 
+  localparam int COMPLETION_BASE = 80;  // direct jobs, cycles beyond beats and write latency
+
   class csw_env;
     bit small_build;
     csw_model model;
@@ -990,6 +992,42 @@ package csw_tb_env_pkg;
       place(job, 0);
       fill_random(job);
       measure_job(job, "spectral-n64-p8", 0.0, 1, 400);
+      registers.write_okay(REG_IRQ_ENABLE, 0);
+      irq_enable = 0;
+    endtask
+
+    // A direct job writes every shared bin, so its bound grows with its output beats
+    task test_measure_direct();
+      csw_job job;
+      int bound;
+      axi.set_random(0);
+      registers.write_okay(REG_IRQ_ENABLE, 1);
+      irq_enable = 1;
+
+      job = frame(model.shared_bins, 0);
+      fill_random(job);
+      bound = COMPLETION_BASE + model.output_beats(job) + axi.write_latency_max;
+      measure_job(job, "random-shared-bins", 0.0, 1, bound);
+
+      // Only the small build sends spectral jobs to the shared bins. Rows of 34
+      // 8-bit pixels starting 6 bytes into a beat gave the longest drain we found.
+      if (small_build) begin
+        job = new();
+        job.mode = 1;
+        job.format = 0;
+        job.width = 34;
+        job.height = 34;
+        job.pairs_m1 = 7;
+        for (int j = 0; j < 8; j++) begin
+          job.k1[j] = j + 1;
+          job.k2[j] = 3 * j;
+        end
+        job.stride = 256;
+        place(job, 6);
+        fill_random(job);
+        bound = COMPLETION_BASE + model.output_beats(job) + axi.write_latency_max;
+        measure_job(job, "spectral-n34-p8", 0.0, 1, bound);
+      end
       registers.write_okay(REG_IRQ_ENABLE, 0);
       irq_enable = 0;
     endtask

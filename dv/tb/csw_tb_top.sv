@@ -811,6 +811,7 @@ module tb;
       "queue-overflow": env.test_queue_overflow();
       "measure": env.test_measure();
       "measure-spectral": env.test_measure_spectral();
+      "measure-direct": env.test_measure_direct();
       "model-spectral": env.test_model_spectral();
       "reset": test_reset();
       "reset-reads": test_reset_reads();
