@@ -384,9 +384,26 @@ A row whose first byte is not bus-aligned needs one more beat than an aligned
 row of the same length. A spectral job issues each group of ``LANES`` pixels
 once per pair, so it takes ``P`` cycles a group.
 
-Every job completes within 400 cycles of its last pixel beat accepted, with
-read and write response latency of 120 cycles, even with every private bin
-dirty.
+Completion is counted from the last pixel beat accepted to the rise of
+``irq``, for a job that is alone in the block, with ``IRQ_ENABLE.DONE`` set,
+and with ``awready`` and ``wready`` always high. ``B`` is the job's number of
+output beats and ``L`` the write response latency in cycles.
+
+* A job on the private path completes within 400 cycles with a read and
+  write response latency of 120 cycles, even with every private entry dirty.
+* Any other job completes within ``80 + B + L`` cycles. These are the direct
+  histograms and, in the small build, the spectral jobs with ``P * M`` above
+  ``PRIV_BINS``.
+
+A direct job writes its output at one beat a cycle once the pipeline has
+drained, and its last write response comes ``L`` cycles after its last beat.
+The 80 cycles cover the drain of the pixel pipeline and the bank queues, the
+3-cycle readout and the write and retirement path. Spectral jobs drain
+slowest, because the last few groups of pixels are each held for ``P``
+cycles. A 4,096-bin histogram in the large build (1,025 beats) must complete
+within 1,225 cycles when ``L`` is 120. The small build's spectral job with
+N = 64 and 8 pairs is a direct job of 272 beats, so its bound is 472 cycles
+and not 400.
 
 A private sweep runs every ``SWEEP_PERIOD`` cycles when that register is not
 0. A pass flushes each dirty private word of every lane and takes one op
