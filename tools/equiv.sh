@@ -2,6 +2,7 @@
 # Prove a synthesized or routed netlist equal to its RTL with eqcheck.
 # usage: tools/equiv.sh TOP FILE_LIST NETLIST STAGES_DIR WORK_DIR [NAME=VALUE ..]
 # Only exit 0 is a pass: 1 is a difference, and 2 or more is no answer.
+# EQUIV_BUDGET_S sets the wall-clock budget in seconds (900 by default).
 set -u
 top=$1
 file_list=$2
@@ -51,7 +52,7 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
-budget_wall_s: 900
+budget_wall_s: ${EQUIV_BUDGET_S:-900}
 report_json: 'report.json'
 log_file: 'equiv.log'
 EOF

@@ -9,6 +9,15 @@ SIM_TOP := --top
 # $(call sim_random_init,SEED,MODULE): every state bit of MODULE starts at a random value
 sim_random_init = --two-state=random:$(1) --two-state-module $(2)
 
+# GATE-LEVEL SIMULATION
+# A synthesized netlist runs on the kit's cell models in four states. Without
+# sim_random_init every flop and register file word starts at X. The models'
+# specify blocks are switched off, which also drives their delayed pins
+# straight from the cell inputs.
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_SIM_FLAGS := -nospecify
+
 # DESIGN READ
 # $(call elab_design,TOP,FILE_LIST,MACRO_MODELS): no latch, loop, undriven or multiply driven net.
 elab_design = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) -f $(2)
@@ -22,6 +31,9 @@ EQUIV := eqcheck
 # $(call equiv_check,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR[,NAME=VALUE ..]): exit 0 only when
 # the netlist is proved equal to the RTL
 equiv_check = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
+# $(call equiv_check_within,SECONDS,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR): the same, with
+# a wall-clock budget of SECONDS in place of 900; a run out of budget exits 2
+equiv_check_within = EQUIV_BUDGET_S=$(1) tools/equiv.sh $(2) $(3) $(4) $(5) $(6)
 
 # Tools the per-landing checks need
 TOOL_COMMANDS := poppy gatesyn
