@@ -791,6 +791,7 @@ module tb;
     case (test_name)
       "registers": env.test_registers();
       "hist-random": env.test_hist_random(40);
+      "one-job": env.test_hist_random(1);
       "hist-offsets": env.test_hist_offsets();
       "hist-tiles": env.test_hist_tiles();
       "hist-full-bins": env.test_hist_full_bins();
