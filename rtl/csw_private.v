@@ -5,8 +5,11 @@ module csw_private #(
     parameter LANES = 16,
     parameter SHARED_BINS = 4096,
     parameter PRIV_BINS = 256,
+    parameter PRIV_WIDTH = `CSW_PRIV_WIDTH,
+    parameter PRIV_THRESHOLD_LOG2 = `CSW_PRIV_THRESHOLD_LOG2,
+    parameter WEIGHT_WIDTH = `CSW_WEIGHT_WIDTH,
     parameter BIN_INDEX_WIDTH = $clog2(SHARED_BINS),
-    parameter UPDATE_WIDTH = `CSW_PRIV_WIDTH + $clog2(LANES)
+    parameter UPDATE_WIDTH = PRIV_WIDTH + $clog2(LANES)
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,14 +22,14 @@ module csw_private #(
     output wire                        init_done,
 
     // LANE UPDATES IN
-    input  wire                               upd_valid,
-    output wire                               upd_ready,
-    input  wire                               upd_marker,
-    input  wire                               upd_read_error,
-    input  wire [                  LANES-1:0] upd_lane_valid,
-    input  wire [                2*LANES-1:0] upd_side,
-    input  wire [  LANES*BIN_INDEX_WIDTH-1:0] upd_bin,
-    input  wire [LANES*`CSW_WEIGHT_WIDTH-1:0] upd_weight,
+    input  wire                             upd_valid,
+    output wire                             upd_ready,
+    input  wire                             upd_marker,
+    input  wire                             upd_read_error,
+    input  wire [                LANES-1:0] upd_lane_valid,
+    input  wire [              2*LANES-1:0] upd_side,
+    input  wire [LANES*BIN_INDEX_WIDTH-1:0] upd_bin,
+    input  wire [   LANES*WEIGHT_WIDTH-1:0] upd_weight,
 
     // ACCUMULATE UPDATES OUT
     output wire                             acc_valid,
@@ -39,8 +42,7 @@ module csw_private #(
     output wire [   LANES*UPDATE_WIDTH-1:0] acc_weight
 );
 
-  localparam WEIGHT_WIDTH = `CSW_WEIGHT_WIDTH;
-  localparam VALUE_WIDTH = `CSW_PRIV_WIDTH;
+  localparam VALUE_WIDTH = PRIV_WIDTH;
   localparam SWEEP_WIDTH = `CSW_SWEEP_WIDTH;
   localparam WORDS = PRIV_BINS / 2;
   localparam WORD_INDEX_WIDTH = $clog2(WORDS);
@@ -264,6 +266,9 @@ module csw_private #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       csw_private_lane #(
           .PRIV_BINS(PRIV_BINS),
+          .PRIV_WIDTH(PRIV_WIDTH),
+          .PRIV_THRESHOLD_LOG2(PRIV_THRESHOLD_LOG2),
+          .WEIGHT_WIDTH(WEIGHT_WIDTH),
           .WORD_INDEX_WIDTH(WORD_INDEX_WIDTH)
       ) u_lane (
           .clk(clk),

@@ -3,6 +3,9 @@
 
 module csw_private_lane #(
     parameter PRIV_BINS = 256,
+    parameter PRIV_WIDTH = `CSW_PRIV_WIDTH,
+    parameter PRIV_THRESHOLD_LOG2 = `CSW_PRIV_THRESHOLD_LOG2,
+    parameter WEIGHT_WIDTH = `CSW_WEIGHT_WIDTH,
     parameter WORD_INDEX_WIDTH = $clog2(PRIV_BINS / 2)
 ) (
     input wire clk,
@@ -13,26 +16,25 @@ module csw_private_lane #(
     input wire [WORD_INDEX_WIDTH-1:0] init_word,
 
     // OP AT ISSUE
-    input wire                         issue_pixel,
-    input wire                         issue_flush,
-    input wire [ WORD_INDEX_WIDTH-1:0] issue_word,
-    input wire                         issue_half,
-    input wire [`CSW_WEIGHT_WIDTH-1:0] issue_weight,
+    input wire                        issue_pixel,
+    input wire                        issue_flush,
+    input wire [WORD_INDEX_WIDTH-1:0] issue_word,
+    input wire                        issue_half,
+    input wire [    WEIGHT_WIDTH-1:0] issue_weight,
 
     // WORD FLUSH VALUES AT STAGE 3
-    output wire [`CSW_PRIV_WIDTH-1:0] flush_low,
-    output wire [`CSW_PRIV_WIDTH-1:0] flush_high,
+    output wire [PRIV_WIDTH-1:0] flush_low,
+    output wire [PRIV_WIDTH-1:0] flush_high,
 
     // THRESHOLD FLUSH AT STAGE 5
-    output wire                       out_crossed,
-    output wire [`CSW_PRIV_WIDTH-1:0] out_value
+    output wire                  out_crossed,
+    output wire [PRIV_WIDTH-1:0] out_value
 );
 
-  localparam VALUE_WIDTH = `CSW_PRIV_WIDTH;
+  localparam VALUE_WIDTH = PRIV_WIDTH;
   localparam WORDS = PRIV_BINS / 2;
   localparam RAM_WIDTH = 2 * VALUE_WIDTH;
-  localparam WEIGHT_WIDTH = `CSW_WEIGHT_WIDTH;
-  localparam THRESHOLD_BIT = `CSW_PRIV_THRESHOLD_LOG2;
+  localparam THRESHOLD_BIT = PRIV_THRESHOLD_LOG2;
 
   // STAGE REGISTERS
   reg                         pixel1_reg;
@@ -151,9 +153,10 @@ module csw_private_lane #(
   wire [VALUE_WIDTH-1:0] current = half2_reg ? current_high : current_low;
 
   // ADD AND THRESHOLD
-  // The sum stays inside 24 bits because the stored value is below 2^22 in
-  // magnitude and a weight below 2^16, so bits 23 and 22 differ exactly when
-  // the magnitude has reached 2^22.
+  // A stored value and a weight both lie in [-2^T, 2^T) for T = PRIV_THRESHOLD_LOG2,
+  // so the sum needs only T + 2 bits, and its top bit and bit T differ exactly
+  // when it has left that range. This holds for T <= PRIV_WIDTH - 2 and
+  // WEIGHT_WIDTH <= T + 1 (24, 22 and 17 at the defaults).
   wire [VALUE_WIDTH-1:0] sum = current + {
     {(VALUE_WIDTH - WEIGHT_WIDTH) {weight2_reg[WEIGHT_WIDTH-1]}}, weight2_reg
   };

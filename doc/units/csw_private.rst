@@ -20,7 +20,7 @@ microarchitecture notes, and the job context takes ``job_private`` and
 Port                   Width                            Large  Small
 =====================  ===============================  =====  =====
 ``upd_bin``            ``LANES x BIN_INDEX_WIDTH``      16x12  4x10
-``upd_weight``         ``LANES x 17``                   16x17  4x17
+``upd_weight``         ``LANES x WEIGHT_WIDTH``         16x17  4x17
 ``acc_bin``            ``LANES x BIN_INDEX_WIDTH``      16x12  4x10
 ``acc_weight``         ``LANES x UPDATE_WIDTH``         16x28  4x26
 ``job_sweep_period``   24                               24     24
@@ -35,6 +35,29 @@ Port                   Width                            Large  Small
   after issue, because every op in flight holds a credit in that FIFO. The
   FIFO is split by bits over two ``csw_fifo`` instances in the large build,
   so that no flop array holds more than 4,096 bits.
+
+Parameters
+----------
+
+The top levels set only the first three. The widths default to the values of
+the specification and are lowered only by the formal harness.
+
+=======================  ===========================  =====  =====
+Parameter                Meaning                      Large  Small
+=======================  ===========================  =====  =====
+``LANES``                lanes per beat               16     4
+``SHARED_BINS``          shared bins                  4096   1024
+``PRIV_BINS``            private bins per lane        256    64
+``PRIV_WIDTH``           private bin width            24     24
+``PRIV_THRESHOLD_LOG2``  threshold bit                22     22
+``WEIGHT_WIDTH``         lane weight width            17     17
+``BIN_INDEX_WIDTH``      derived, log2 SHARED_BINS    12     10
+``UPDATE_WIDTH``         derived, PRIV_WIDTH plus     28     26
+                         log2 LANES
+=======================  ===========================  =====  =====
+
+The threshold test below is exact when ``PRIV_THRESHOLD_LOG2`` is at most
+``PRIV_WIDTH - 2`` and ``WEIGHT_WIDTH`` at most ``PRIV_THRESHOLD_LOG2 + 1``.
 
 Storage
 -------

@@ -2,6 +2,9 @@ bind csw_private csw_private_checker #(
     .LANES(LANES),
     .SHARED_BINS(SHARED_BINS),
     .PRIV_BINS(PRIV_BINS),
+    .PRIV_WIDTH(PRIV_WIDTH),
+    .WEIGHT_WIDTH(WEIGHT_WIDTH),
+    .UPDATE_WIDTH(UPDATE_WIDTH),
     .OUT_DEPTH(OUT_DEPTH)
 ) u_private_checker (
     .clk(clk),

@@ -5,8 +5,10 @@ module csw_private_checker #(
     parameter LANES = 16,
     parameter SHARED_BINS = 4096,
     parameter PRIV_BINS = 256,
+    parameter PRIV_WIDTH = `CSW_PRIV_WIDTH,
+    parameter WEIGHT_WIDTH = `CSW_WEIGHT_WIDTH,
     parameter BIN_INDEX_WIDTH = $clog2(SHARED_BINS),
-    parameter UPDATE_WIDTH = `CSW_PRIV_WIDTH + $clog2(LANES),
+    parameter UPDATE_WIDTH = PRIV_WIDTH + $clog2(LANES),
     parameter WORDS = PRIV_BINS / 2,
     parameter OUT_DEPTH = 8
 ) (
@@ -24,7 +26,7 @@ module csw_private_checker #(
     input wire [                  LANES-1:0] upd_lane_valid,
     input wire [                2*LANES-1:0] upd_side,
     input wire [  LANES*BIN_INDEX_WIDTH-1:0] upd_bin,
-    input wire [LANES*`CSW_WEIGHT_WIDTH-1:0] upd_weight,
+    input wire [     LANES*WEIGHT_WIDTH-1:0] upd_weight,
     input wire                               acc_valid,
     input wire                               acc_ready,
     input wire                               acc_marker,
