@@ -5,15 +5,24 @@ set input_min 20
 set output_max [expr {0.30 * $clock_period}]
 set output_min 20
 
+# CLOCK
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 40 [get_clocks clk]
 
-# The reset net is unbuffered before placement, so synthesis times data pins
-# only. The layout flow sets CSW_TIME_RESET once the reset tree is built.
+# PORT DELAYS
+# Every port but the clock gets its own minimum and maximum delay. A unit laid
+# out alone sees the same budget on its ports as the whole block.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
+
+# TIMING EXCEPTIONS
+# rst_n is left untimed before placement, because it is one unbuffered net to
+# every register and its ideal delay means nothing. The layout flow sets
+# CSW_TIME_RESET once it buffers the net, so the routed design is signed off
+# with rst_n timed like any other input.
 if {![info exists ::env(CSW_TIME_RESET)] || $::env(CSW_TIME_RESET) == 0} {
   set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_n]]
 }
+
 set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
