@@ -121,39 +121,68 @@ synth-%:
 	@$(call synth_design,$(basename $*),$(BUILD)/synth/units/$*/files.f,$(SYNTH_SDC),$(BUILD)/synth/units/$*,$(call synth_values,$(basename $*),$(patsubst .%,%,$(suffix $*))))
 
 # LAYOUT (outside continuous integration)
-# Past 40,000 cells the layout runs unit by unit from one config and SDC. Each
-# unit is synthesized alone, laid out by the stock flow, timed at both corners,
-# checked for routing, and its routed netlist is proved equal to the RTL.
-PNR_UNITS ?= csw_fetch
-PNR_BUILD ?= large
+# Past 40,000 cells the layout runs unit by unit from one config and SDC. A run
+# named UNIT.BUILD synthesizes the unit alone with the parameters of that build,
+# lays it out by the stock flow, times it at both corners, checks the routing
+# and proves the routed netlist equal to the RTL. Reduced-size runs and their
+# parameter sets are defined in syn/layout/runs.mk.
+PNR_UNITS := csw_regs csw_fetch csw_index csw_private csw_conflict csw_bins csw_out
+include $(wildcard syn/layout/runs.mk)
+PNR_RUNS ?= $(filter-out $(PNR_EXCLUDED_RUNS),$(foreach unit,$(PNR_UNITS),$(addprefix $(unit).,$(BUILDS))) $(PNR_EXTRA_RUNS))
+
+# Runs at once, limited by cores and by about 4 GB of free memory a run, and
+# the router threads of each run so that the total fits the cores.
+ifndef PNR_JOBS
+PNR_MEMORY_GB := $(shell awk '$$1 == "MemAvailable:" {print int($$2 / 1048576)}' /proc/meminfo)
+PNR_JOBS := $(shell jobs=$$(( $(PNR_MEMORY_GB) / 4 )); cores=$$(( $(JOBS) / 2 )); \
+  [ $$cores -lt $$jobs ] && jobs=$$cores; [ $$jobs -lt 1 ] && jobs=1; echo $$jobs)
+endif
+ifndef PNR_CORES
+PNR_CORES := $(shell cores=$$(( $(JOBS) / $(PNR_JOBS) )); [ $$cores -lt 1 ] && cores=1; echo $$cores)
+endif
+
 PNR_CONFIG := $(CURDIR)/syn/layout/config.mk
 pnr_flow = $(MAKE) --no-print-directory -C $(BUILD)/pnr/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(basename $(1)) WORK_HOME=. OPENROAD_EXE=$(PNR_EXE) \
-  SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/units/$(1)/$(basename $(1)).v
+  NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/units/$(1)/$(basename $(1)).v
+pnr_values = $(call synth_values,$(basename $(1)),$(patsubst .%,%,$(suffix $(1))))
 
+# Each run leaves one result line, so a run that stopped early shows as unfinished.
 pnr:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@for run in $(PNR_RUNS); do rm -f $(BUILD)/pnr/$$run/result; done
+	@echo "pnr $(words $(PNR_RUNS)) runs, $(PNR_JOBS) at once with $(PNR_CORES) cores each"
+	-@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) PNR_JOBS=$(PNR_JOBS) PNR_CORES=$(PNR_CORES) \
+	  $(addprefix pnr-,$(PNR_RUNS))
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-$$unit.$(PNR_BUILD) || status=1; \
+	for run in $(PNR_RUNS); do \
+	  if [ -s $(BUILD)/pnr/$$run/result ]; then \
+	    printf '%-28s %s\n' $$run "$$(cat $(BUILD)/pnr/$$run/result)"; \
+	    grep -q '^pass,' $(BUILD)/pnr/$$run/result || status=1; \
+	  else \
+	    printf '%-28s %s\n' $$run "fail, did not finish"; status=1; \
+	  fi; \
 	done; \
+	[ $$status -eq 0 ] && echo "pnr passed" || echo "pnr failed"; \
 	exit $$status
 
 pnr-%:
-	@echo "pnr $*"
-	@$(MAKE) --no-print-directory synth-$* || { echo "synthesis of $* failed"; exit 1; }
 	@rm -rf $(BUILD)/pnr/$*
 	@mkdir -p $(BUILD)/pnr/$*
+	@echo "pnr $* started"
+	@$(MAKE) --no-print-directory synth-$* || { echo "fail, synthesis" > $(BUILD)/pnr/$*/result; exit 1; }
 	@$(call pnr_flow,$*) finish > $(BUILD)/pnr/$*/flow.log 2>&1 \
-	  || { echo "layout of $* failed, see $(BUILD)/pnr/$*/flow.log"; exit 1; }
+	  || { echo "fail, layout stopped, see flow.log" > $(BUILD)/pnr/$*/result; exit 1; }
 	@$(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/syn/layout/signoff.tcl > $(BUILD)/pnr/$*/signoff.log 2>&1 \
-	  || { echo "sign-off timing of $* failed, see $(BUILD)/pnr/$*/signoff.log"; exit 1; }
+	  || { echo "fail, sign-off timing stopped, see signoff.log" > $(BUILD)/pnr/$*/result; exit 1; }
 	@status=0; \
-	syn/layout/check.sh $(BUILD)/pnr/$* $(basename $*) || status=1; \
-	$(call equiv_check,$(basename $*),$(BUILD)/synth/units/$*/files.f,$(BUILD)/pnr/$*/results/asap7/$(basename $*)/base/6_final.v,$(BUILD)/synth/units/$*/stages,$(BUILD)/pnr/$*/equiv,$(call synth_values,$(basename $*),$(patsubst .%,%,$(suffix $*)))) \
-	  > $(BUILD)/pnr/$*/equiv.log 2>&1 \
-	  && echo "routed netlist equal to the RTL" \
-	  || { echo "routed netlist not proved equal to the RTL, see $(BUILD)/pnr/$*/equiv"; status=1; }; \
+	syn/layout/check.sh $(BUILD)/pnr/$* $(basename $*) > $(BUILD)/pnr/$*/check.log || status=1; \
+	figures=$$(tail -n 1 $(BUILD)/pnr/$*/check.log); \
+	$(call equiv_check,$(basename $*),$(BUILD)/synth/units/$*/files.f,$(BUILD)/pnr/$*/results/asap7/$(basename $*)/base/6_final.v,$(BUILD)/synth/units/$*/stages,$(BUILD)/pnr/$*/equiv,$(call pnr_values,$*)) \
+	  > $(BUILD)/pnr/$*/equiv.log 2>&1 && equivalence=proved || { equivalence="not proved"; status=1; }; \
+	[ $$status -eq 0 ] && verdict=pass || verdict=fail; \
+	echo "$$verdict, $$figures, equivalence $$equivalence" > $(BUILD)/pnr/$*/result; \
+	echo "pnr $* $$verdict"; \
 	exit $$status
 
 # MUTANTS

@@ -1,27 +1,33 @@
 #!/usr/bin/env bash
-# Judge one layout run: no router DRC violation, every net routed, no negative setup or hold slack at any corner.
+# Judge one layout run: no router DRC violation, every net routed, no negative setup or hold slack at WC or BC.
+# The last line printed holds the figures, or the reason none could be read.
 set -u
 dir=$1
 design=$2
 route_metrics=$dir/logs/asap7/$design/base/5_2_route.json
 signoff=$dir/signoff.log
+number='^-?[0-9]+(\.[0-9]+)?$'
 [ -s "$route_metrics" ] || { echo "missing $route_metrics"; exit 1; }
 [ -s "$signoff" ] || { echo "missing $signoff"; exit 1; }
 
-drc=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' "$route_metrics") \
-  || { echo "no DRC count in $route_metrics"; exit 1; }
+# ROUTING
+drc=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' "$route_metrics" 2>/dev/null)
+[[ $drc =~ ^[0-9]+$ ]] || { echo "no DRC count in $route_metrics"; exit 1; }
 unrouted=$(awk '$1 == "signoff" && $2 == "unrouted" {print $3}' "$signoff")
-corners=$(grep -c '^signoff corner ' "$signoff")
-[ -n "$unrouted" ] || { echo "no unrouted net count in $signoff"; exit 1; }
-[ "$corners" -ge 2 ] || { echo "fewer than two corners timed in $signoff"; exit 1; }
-
+[[ $unrouted =~ ^[0-9]+$ ]] || { echo "no unrouted net count in $signoff"; exit 1; }
 status=0
-echo "router DRC violations $drc, unrouted nets $unrouted"
 [ "$drc" -eq 0 ] || status=1
 [ "$unrouted" -eq 0 ] || status=1
-while read -r _ _ corner _ setup _ hold; do
-  echo "corner $corner: setup slack $setup ps, hold slack $hold ps"
+figures="DRC $drc, unrouted $unrouted"
+
+# SLACK
+# A corner without a line, or a slack that is not a number, fails the run.
+for corner in WC BC; do
+  read -r setup hold < <(awk -v corner="$corner" '$1 == "signoff" && $2 == "corner" && $3 == corner {print $5, $7}' "$signoff")
+  [[ ${setup:-} =~ $number && ${hold:-} =~ $number ]] || { echo "no slack for corner $corner in $signoff"; exit 1; }
   awk -v setup="$setup" -v hold="$hold" 'BEGIN {exit !(setup < 0 || hold < 0)}' && status=1
-done < <(grep '^signoff corner ' "$signoff")
-[ $status -eq 0 ] && echo "layout clean" || echo "layout fails"
+  figures="$figures, $corner setup $setup hold $hold"
+done
+
+echo "$figures"
 exit $status
