@@ -5,6 +5,7 @@ rtl/common/csw_ram_1r1w.v
 rtl/csw_regs.v
 rtl/csw_regs_check.v
 rtl/csw_regs_done.v
+rtl/csw_regs_queue.v
 rtl/csw_fetch.v
 rtl/csw_fetch_align.v
 rtl/csw_index_setup.v

@@ -1,4 +1,4 @@
-// Register slave, descriptor queue, dispatcher, completion queue and interrupt.
+// Register slave, job dispatch, sticky errors and interrupt.
 `include "csw_defs.vh"
 
 module csw_regs #(
@@ -78,13 +78,9 @@ module csw_regs #(
   localparam WORDS_PER_BEAT = AXI_DATA_WIDTH / `CSW_WORD_WIDTH;
   localparam BUS_OFFSET_WIDTH = $clog2(AXI_DATA_WIDTH / 8);
   localparam QUEUE_DEPTH = 16;
-  localparam QUEUE_INDEX_WIDTH = 4;
   localparam QUEUE_COUNT_WIDTH = 5;
-  localparam [QUEUE_COUNT_WIDTH-1:0] QUEUE_FULL = QUEUE_DEPTH;
   localparam DONE_DEPTH = 16;
   localparam DONE_COUNT_WIDTH = 5;
-  localparam K_WIDTH = `CSW_K_WIDTH;
-  localparam PAIRS_K_WIDTH = `CSW_MAX_PAIRS * `CSW_K_WIDTH;
   localparam ERROR_WIDTH = 5;
 
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -99,19 +95,6 @@ module csw_regs #(
   localparam [WORD_ADDR_WIDTH-1:0] REG_STATUS = 10'h005;
   localparam [WORD_ADDR_WIDTH-1:0] REG_ERROR = 10'h006;
   localparam [WORD_ADDR_WIDTH-1:0] REG_SWEEP_PERIOD = 10'h007;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_CTRL = 10'h040;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_SRC_LO = 10'h041;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_SRC_HI = 10'h042;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_STRIDE = 10'h043;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_ROI = 10'h044;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_DST_LO = 10'h045;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_DST_HI = 10'h046;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_BINS = 10'h047;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_OFFSET = 10'h048;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_TILES = 10'h049;
-  localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_TILE_SIZE = 10'h04A;
-  // DESC_PAIR0 to DESC_PAIR7 are words 0x050 to 0x057
-  localparam [WORD_ADDR_WIDTH-4:0] REG_PAIR_PAGE = 7'h0A;
   localparam [WORD_ADDR_WIDTH-1:0] REG_DESC_PUSH = 10'h060;
   localparam [WORD_ADDR_WIDTH-1:0] REG_DONE_HEAD = 10'h080;
   localparam [WORD_ADDR_WIDTH-1:0] REG_DONE_POP = 10'h081;
@@ -131,28 +114,6 @@ module csw_regs #(
   localparam ERROR_READ = 2;
   localparam ERROR_WRITE = 3;
   localparam ERROR_BIN_OVERFLOW = 4;
-
-  // DESCRIPTOR ENTRY LAYOUT
-  localparam DESC_MODE = 0;
-  localparam DESC_FORMAT = DESC_MODE + 1;
-  localparam DESC_SHIFT = DESC_FORMAT + `CSW_FORMAT_WIDTH;
-  localparam DESC_PAIRS_M1 = DESC_SHIFT + `CSW_SHIFT_WIDTH;
-  localparam DESC_TAG = DESC_PAIRS_M1 + 3;
-  localparam DESC_SRC = DESC_TAG + `CSW_TAG_WIDTH;
-  localparam DESC_STRIDE = DESC_SRC + `CSW_ADDR_WIDTH;
-  localparam DESC_WIDTH_FIELD = DESC_STRIDE + `CSW_STRIDE_WIDTH;
-  localparam DESC_HEIGHT = DESC_WIDTH_FIELD + `CSW_DIM_WIDTH;
-  localparam DESC_DST = DESC_HEIGHT + `CSW_DIM_WIDTH;
-  localparam DESC_BINS = DESC_DST + `CSW_ADDR_WIDTH;
-  localparam DESC_OFFSET = DESC_BINS + `CSW_COUNT_WIDTH;
-  localparam DESC_TILES_X = DESC_OFFSET + `CSW_OFFSET_WIDTH;
-  localparam DESC_TILES_Y = DESC_TILES_X + `CSW_COUNT_WIDTH;
-  localparam DESC_TILE_WIDTH = DESC_TILES_Y + `CSW_COUNT_WIDTH;
-  localparam DESC_TILE_HEIGHT = DESC_TILE_WIDTH + `CSW_DIM_WIDTH;
-  localparam DESC_K1 = DESC_TILE_HEIGHT + `CSW_DIM_WIDTH;
-  localparam DESC_K2 = DESC_K1 + PAIRS_K_WIDTH;
-  localparam DESC_ENTRY_WIDTH = DESC_K2 + PAIRS_K_WIDTH;
-  localparam QUEUE_PAIRS_WIDTH = DESC_ENTRY_WIDTH - DESC_K1;
 
   // Write the bytes of a word whose strobe is set.
   function [DATA_WIDTH-1:0] merge_bytes;
@@ -263,76 +224,26 @@ module csw_regs #(
   reg [ERROR_WIDTH-1:0] error_next;
   reg irq_reg;
 
-  // DESCRIPTOR SHADOW REGISTERS
-  reg desc_mode_reg;
-  reg [`CSW_FORMAT_WIDTH-1:0] desc_format_reg;
-  reg [`CSW_SHIFT_WIDTH-1:0] desc_shift_reg;
-  reg [2:0] desc_pairs_m1_reg;
-  reg [`CSW_TAG_WIDTH-1:0] desc_tag_reg;
-  reg [`CSW_ADDR_WIDTH-1:0] desc_src_reg;
-  reg [`CSW_STRIDE_WIDTH-1:0] desc_stride_reg;
-  reg [`CSW_DIM_WIDTH-1:0] desc_width_reg;
-  reg [`CSW_DIM_WIDTH-1:0] desc_height_reg;
-  reg [`CSW_ADDR_WIDTH-1:0] desc_dst_reg;
-  reg [`CSW_COUNT_WIDTH-1:0] desc_bins_reg;
-  reg [`CSW_OFFSET_WIDTH-1:0] desc_offset_reg;
-  reg [`CSW_COUNT_WIDTH-1:0] desc_tiles_x_reg;
-  reg [`CSW_COUNT_WIDTH-1:0] desc_tiles_y_reg;
-  reg [`CSW_DIM_WIDTH-1:0] desc_tile_width_reg;
-  reg [`CSW_DIM_WIDTH-1:0] desc_tile_height_reg;
-  reg [K_WIDTH-1:0] desc_k1_reg[0:`CSW_MAX_PAIRS-1];
-  reg [K_WIDTH-1:0] desc_k2_reg[0:`CSW_MAX_PAIRS-1];
-
   // REGISTER WORDS
   wire [DATA_WIDTH-1:0] caps0_word = {8'd0, CAPS_WORDS_PER_BEAT, CAPS_BANKS, CAPS_LANES};
   wire [DATA_WIDTH-1:0] caps1_word = {CAPS_PRIV_BINS, CAPS_SHARED_BINS};
   wire [DATA_WIDTH-1:0] irq_enable_word = {30'd0, irq_enable_reg};
   wire [DATA_WIDTH-1:0] error_word = {27'd0, error_reg};
   wire [DATA_WIDTH-1:0] sweep_period_word = {8'd0, sweep_period_reg};
-  wire [DATA_WIDTH-1:0] ctrl_word = {
-    8'd0,
-    desc_tag_reg,
-    5'd0,
-    desc_pairs_m1_reg,
-    desc_shift_reg,
-    desc_format_reg,
-    1'b0,
-    desc_mode_reg
-  };
-  wire [DATA_WIDTH-1:0] src_lo_word = desc_src_reg[31:0];
-  wire [DATA_WIDTH-1:0] src_hi_word = {24'd0, desc_src_reg[39:32]};
-  wire [DATA_WIDTH-1:0] stride_word = {8'd0, desc_stride_reg};
-  wire [DATA_WIDTH-1:0] roi_word = {desc_height_reg, desc_width_reg};
-  wire [DATA_WIDTH-1:0] dst_lo_word = desc_dst_reg[31:0];
-  wire [DATA_WIDTH-1:0] dst_hi_word = {24'd0, desc_dst_reg[39:32]};
-  wire [DATA_WIDTH-1:0] bins_word = {19'd0, desc_bins_reg};
-  wire [DATA_WIDTH-1:0] offset_word = {16'd0, desc_offset_reg};
-  wire [DATA_WIDTH-1:0] tiles_word = {3'd0, desc_tiles_y_reg, 3'd0, desc_tiles_x_reg};
-  wire [DATA_WIDTH-1:0] tile_size_word = {desc_tile_height_reg, desc_tile_width_reg};
   wire [DATA_WIDTH-1:0] status_word;
   wire [DATA_WIDTH-1:0] done_head_word;
 
   // WRITE DECODE
   wire write_any = |w_strb_reg;
-  wire write_pair = (aw_addr_reg[WORD_ADDR_WIDTH-1:3] == REG_PAIR_PAGE);
-  wire [2:0] write_pair_index = aw_addr_reg[2:0];
-  wire [DATA_WIDTH-1:0] pair_merged = merge_bytes(
-      {
-        18'd0, desc_k2_reg[write_pair_index], 2'd0, desc_k1_reg[write_pair_index]
-      },
-      w_data_reg,
-      w_strb_reg
-  );
+  wire shadow_write_hit;
 
   reg write_mapped;
   always @(*) begin
     case (aw_addr_reg)
       REG_ID, REG_VERSION, REG_CAPS0, REG_CAPS1, REG_IRQ_ENABLE, REG_STATUS, REG_ERROR,
-      REG_SWEEP_PERIOD, REG_DESC_CTRL, REG_DESC_SRC_LO, REG_DESC_SRC_HI, REG_DESC_STRIDE,
-      REG_DESC_ROI, REG_DESC_DST_LO, REG_DESC_DST_HI, REG_DESC_BINS, REG_DESC_OFFSET,
-      REG_DESC_TILES, REG_DESC_TILE_SIZE, REG_DESC_PUSH, REG_DONE_HEAD, REG_DONE_POP:
+      REG_SWEEP_PERIOD, REG_DESC_PUSH, REG_DONE_HEAD, REG_DONE_POP:
       write_mapped = 1'b1;
-      default: write_mapped = write_pair;
+      default: write_mapped = shadow_write_hit;
     endcase
   end
 
@@ -340,104 +251,22 @@ module csw_regs #(
   wire pop_request = write_fire && (aw_addr_reg == REG_DONE_POP) && write_any;
   wire error_write = write_fire && (aw_addr_reg == REG_ERROR);
 
-  // SHADOW AND GLOBAL WRITES
-  wire [DATA_WIDTH-1:0] merged_ctrl = merge_bytes(ctrl_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_src_lo = merge_bytes(src_lo_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_src_hi = merge_bytes(src_hi_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_stride = merge_bytes(stride_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_roi = merge_bytes(roi_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_dst_lo = merge_bytes(dst_lo_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_dst_hi = merge_bytes(dst_hi_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_bins = merge_bytes(bins_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_offset = merge_bytes(offset_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_tiles = merge_bytes(tiles_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_tile_size = merge_bytes(tile_size_word, w_data_reg, w_strb_reg);
+  // GLOBAL WRITES
   wire [DATA_WIDTH-1:0] merged_irq_enable = merge_bytes(irq_enable_word, w_data_reg, w_strb_reg);
   wire [DATA_WIDTH-1:0] merged_sweep = merge_bytes(sweep_period_word, w_data_reg, w_strb_reg);
-  wire unused_merged = &{
-    1'b0,
-    merged_ctrl[31:24],
-    merged_ctrl[15:11],
-    merged_ctrl[1],
-    merged_src_hi[31:8],
-    merged_stride[31:24],
-    merged_dst_hi[31:8],
-    merged_bins[31:13],
-    merged_offset[31:16],
-    merged_tiles[31:29],
-    merged_tiles[15:13],
-    merged_irq_enable[31:2],
-    merged_sweep[31:24],
-    pair_merged[31:14],
-    pair_merged[7:6]
-  };
+  wire unused_merged = &{1'b0, merged_irq_enable[31:2], merged_sweep[31:24]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      irq_enable_reg <= 2'd0;
+      irq_enable_reg   <= 2'd0;
       sweep_period_reg <= {`CSW_SWEEP_WIDTH{1'b0}};
-      desc_mode_reg <= 1'b0;
-      desc_format_reg <= {`CSW_FORMAT_WIDTH{1'b0}};
-      desc_shift_reg <= {`CSW_SHIFT_WIDTH{1'b0}};
-      desc_pairs_m1_reg <= 3'd0;
-      desc_tag_reg <= {`CSW_TAG_WIDTH{1'b0}};
-      desc_src_reg <= {`CSW_ADDR_WIDTH{1'b0}};
-      desc_stride_reg <= {`CSW_STRIDE_WIDTH{1'b0}};
-      desc_width_reg <= {`CSW_DIM_WIDTH{1'b0}};
-      desc_height_reg <= {`CSW_DIM_WIDTH{1'b0}};
-      desc_dst_reg <= {`CSW_ADDR_WIDTH{1'b0}};
-      desc_bins_reg <= {`CSW_COUNT_WIDTH{1'b0}};
-      desc_offset_reg <= {`CSW_OFFSET_WIDTH{1'b0}};
-      desc_tiles_x_reg <= {`CSW_COUNT_WIDTH{1'b0}};
-      desc_tiles_y_reg <= {`CSW_COUNT_WIDTH{1'b0}};
-      desc_tile_width_reg <= {`CSW_DIM_WIDTH{1'b0}};
-      desc_tile_height_reg <= {`CSW_DIM_WIDTH{1'b0}};
     end else if (write_fire) begin
       case (aw_addr_reg)
-        REG_IRQ_ENABLE: irq_enable_reg <= merged_irq_enable[1:0];
+        REG_IRQ_ENABLE:   irq_enable_reg <= merged_irq_enable[1:0];
         REG_SWEEP_PERIOD: sweep_period_reg <= merged_sweep[`CSW_SWEEP_WIDTH-1:0];
-        REG_DESC_CTRL: begin
-          desc_mode_reg <= merged_ctrl[0];
-          desc_format_reg <= merged_ctrl[3:2];
-          desc_shift_reg <= merged_ctrl[7:4];
-          desc_pairs_m1_reg <= merged_ctrl[10:8];
-          desc_tag_reg <= merged_ctrl[23:16];
-        end
-        REG_DESC_SRC_LO: desc_src_reg[31:0] <= merged_src_lo;
-        REG_DESC_SRC_HI: desc_src_reg[39:32] <= merged_src_hi[7:0];
-        REG_DESC_STRIDE: desc_stride_reg <= merged_stride[`CSW_STRIDE_WIDTH-1:0];
-        REG_DESC_ROI: begin
-          desc_width_reg  <= merged_roi[15:0];
-          desc_height_reg <= merged_roi[31:16];
-        end
-        REG_DESC_DST_LO: desc_dst_reg[31:0] <= merged_dst_lo;
-        REG_DESC_DST_HI: desc_dst_reg[39:32] <= merged_dst_hi[7:0];
-        REG_DESC_BINS: desc_bins_reg <= merged_bins[`CSW_COUNT_WIDTH-1:0];
-        REG_DESC_OFFSET: desc_offset_reg <= merged_offset[`CSW_OFFSET_WIDTH-1:0];
-        REG_DESC_TILES: begin
-          desc_tiles_x_reg <= merged_tiles[12:0];
-          desc_tiles_y_reg <= merged_tiles[28:16];
-        end
-        REG_DESC_TILE_SIZE: begin
-          desc_tile_width_reg  <= merged_tile_size[15:0];
-          desc_tile_height_reg <= merged_tile_size[31:16];
-        end
         default: begin
         end
       endcase
-    end
-  end
-
-  integer pair_index;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (pair_index = 0; pair_index < `CSW_MAX_PAIRS; pair_index = pair_index + 1) begin
-        desc_k1_reg[pair_index] <= {K_WIDTH{1'b0}};
-        desc_k2_reg[pair_index] <= {K_WIDTH{1'b0}};
-      end
-    end else if (write_fire && write_pair) begin
-      desc_k1_reg[write_pair_index] <= pair_merged[5:0];
-      desc_k2_reg[write_pair_index] <= pair_merged[13:8];
     end
   end
 
@@ -448,122 +277,73 @@ module csw_regs #(
     end
   end
 
-  // DESCRIPTOR QUEUE
-  // The entry under check stays in the queue until it is dispatched, so
-  // DESC_COUNT and the full test include it.
-  // The queue is held as two arrays, the scalar fields and the pair fields,
-  // because synthesis keeps an array in flops only up to 4,096 bits.
-  reg  [          DESC_K1-1:0] queue_fields_storage                         [0:QUEUE_DEPTH-1];
-  reg  [QUEUE_PAIRS_WIDTH-1:0] queue_pairs_storage                          [0:QUEUE_DEPTH-1];
-  reg  [QUEUE_INDEX_WIDTH-1:0] queue_head_reg;
-  reg  [QUEUE_INDEX_WIDTH-1:0] queue_tail_reg;
-  reg  [QUEUE_COUNT_WIDTH-1:0] queue_count_reg;
-  wire                         queue_full = (queue_count_reg == QUEUE_FULL);
-  wire                         push_accept = push_request && !queue_full;
-  wire                         push_dropped = push_request && queue_full;
-  wire                         dispatch;
+  // SHADOW REGISTERS AND DESCRIPTOR QUEUE
+  wire                                   shadow_read_hit;
+  wire [                 DATA_WIDTH-1:0] shadow_read_data;
+  wire                                   push_dropped;
+  wire                                   queue_full;
+  wire [          QUEUE_COUNT_WIDTH-1:0] queue_count;
+  wire                                   dispatch;
+  wire                                   candidate_valid;
+  wire                                   check_start;
+  wire                                   candidate_mode;
+  wire [          `CSW_FORMAT_WIDTH-1:0] candidate_format;
+  wire [           `CSW_SHIFT_WIDTH-1:0] candidate_shift;
+  wire [                            2:0] candidate_pairs_m1;
+  wire [             `CSW_TAG_WIDTH-1:0] candidate_tag;
+  wire [            `CSW_ADDR_WIDTH-1:0] candidate_src;
+  wire [          `CSW_STRIDE_WIDTH-1:0] candidate_stride;
+  wire [             `CSW_DIM_WIDTH-1:0] candidate_width;
+  wire [             `CSW_DIM_WIDTH-1:0] candidate_height;
+  wire [            `CSW_ADDR_WIDTH-1:0] candidate_dst;
+  wire [           `CSW_COUNT_WIDTH-1:0] candidate_bins;
+  wire [          `CSW_OFFSET_WIDTH-1:0] candidate_offset;
+  wire [           `CSW_COUNT_WIDTH-1:0] candidate_tiles_x;
+  wire [           `CSW_COUNT_WIDTH-1:0] candidate_tiles_y;
+  wire [             `CSW_DIM_WIDTH-1:0] candidate_tile_width;
+  wire [             `CSW_DIM_WIDTH-1:0] candidate_tile_height;
+  wire [`CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] candidate_k1;
+  wire [`CSW_MAX_PAIRS*`CSW_K_WIDTH-1:0] candidate_k2;
 
-  reg  [    PAIRS_K_WIDTH-1:0] shadow_k1;
-  reg  [    PAIRS_K_WIDTH-1:0] shadow_k2;
-  always @(*) begin
-    for (pair_index = 0; pair_index < `CSW_MAX_PAIRS; pair_index = pair_index + 1) begin
-      shadow_k1[pair_index*K_WIDTH+:K_WIDTH] = desc_k1_reg[pair_index];
-      shadow_k2[pair_index*K_WIDTH+:K_WIDTH] = desc_k2_reg[pair_index];
-    end
-  end
-
-  wire [DESC_ENTRY_WIDTH-1:0] push_entry = {
-    shadow_k2,
-    shadow_k1,
-    desc_tile_height_reg,
-    desc_tile_width_reg,
-    desc_tiles_y_reg,
-    desc_tiles_x_reg,
-    desc_offset_reg,
-    desc_bins_reg,
-    desc_dst_reg,
-    desc_height_reg,
-    desc_width_reg,
-    desc_stride_reg,
-    desc_src_reg,
-    desc_tag_reg,
-    desc_pairs_m1_reg,
-    desc_shift_reg,
-    desc_format_reg,
-    desc_mode_reg
-  };
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_head_reg  <= {QUEUE_INDEX_WIDTH{1'b0}};
-      queue_tail_reg  <= {QUEUE_INDEX_WIDTH{1'b0}};
-      queue_count_reg <= {QUEUE_COUNT_WIDTH{1'b0}};
-    end else begin
-      if (push_accept) begin
-        queue_tail_reg <= queue_tail_reg + 1'b1;
-      end
-      if (dispatch) begin
-        queue_head_reg <= queue_head_reg + 1'b1;
-      end
-      if (push_accept && !dispatch) begin
-        queue_count_reg <= queue_count_reg + 1'b1;
-      end else if (dispatch && !push_accept) begin
-        queue_count_reg <= queue_count_reg - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push_accept) begin
-      queue_fields_storage[queue_tail_reg] <= push_entry[DESC_K1-1:0];
-      queue_pairs_storage[queue_tail_reg]  <= push_entry[DESC_ENTRY_WIDTH-1:DESC_K1];
-    end
-  end
-
-  // CANDIDATE
-  // The head is copied into the candidate registers, checked over a few
-  // cycles, and drives the job context until it is dispatched.
-  reg                         candidate_valid_reg;
-  reg                         check_start_reg;
-  reg  [DESC_ENTRY_WIDTH-1:0] candidate_reg;
-  wire                        candidate_load = !candidate_valid_reg && (queue_count_reg != 0);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      candidate_valid_reg <= 1'b0;
-      check_start_reg <= 1'b0;
-    end else begin
-      check_start_reg <= candidate_load;
-      if (candidate_load) begin
-        candidate_valid_reg <= 1'b1;
-      end else if (dispatch) begin
-        candidate_valid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (candidate_load) begin
-      candidate_reg <= {queue_pairs_storage[queue_head_reg], queue_fields_storage[queue_head_reg]};
-    end
-  end
-
-  wire candidate_mode = candidate_reg[DESC_MODE];
-  wire [`CSW_FORMAT_WIDTH-1:0] candidate_format = candidate_reg[DESC_FORMAT+:`CSW_FORMAT_WIDTH];
-  wire [2:0] candidate_pairs_m1 = candidate_reg[DESC_PAIRS_M1+:3];
-  wire [`CSW_TAG_WIDTH-1:0] candidate_tag = candidate_reg[DESC_TAG+:`CSW_TAG_WIDTH];
-  wire [`CSW_ADDR_WIDTH-1:0] candidate_src = candidate_reg[DESC_SRC+:`CSW_ADDR_WIDTH];
-  wire [`CSW_STRIDE_WIDTH-1:0] candidate_stride = candidate_reg[DESC_STRIDE+:`CSW_STRIDE_WIDTH];
-  wire [`CSW_DIM_WIDTH-1:0] candidate_width = candidate_reg[DESC_WIDTH_FIELD+:`CSW_DIM_WIDTH];
-  wire [`CSW_DIM_WIDTH-1:0] candidate_height = candidate_reg[DESC_HEIGHT+:`CSW_DIM_WIDTH];
-  wire [`CSW_ADDR_WIDTH-1:0] candidate_dst = candidate_reg[DESC_DST+:`CSW_ADDR_WIDTH];
-  wire [`CSW_COUNT_WIDTH-1:0] candidate_bins = candidate_reg[DESC_BINS+:`CSW_COUNT_WIDTH];
-  wire [`CSW_COUNT_WIDTH-1:0] candidate_tiles_x = candidate_reg[DESC_TILES_X+:`CSW_COUNT_WIDTH];
-  wire [`CSW_COUNT_WIDTH-1:0] candidate_tiles_y = candidate_reg[DESC_TILES_Y+:`CSW_COUNT_WIDTH];
-  wire [`CSW_DIM_WIDTH-1:0] candidate_tile_width = candidate_reg[DESC_TILE_WIDTH+:`CSW_DIM_WIDTH];
-  wire [`CSW_DIM_WIDTH-1:0] candidate_tile_height = candidate_reg[DESC_TILE_HEIGHT+:`CSW_DIM_WIDTH];
-  wire [PAIRS_K_WIDTH-1:0] candidate_k1 = candidate_reg[DESC_K1+:PAIRS_K_WIDTH];
-  wire [PAIRS_K_WIDTH-1:0] candidate_k2 = candidate_reg[DESC_K2+:PAIRS_K_WIDTH];
+  csw_regs_queue #(
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write_fire(write_fire),
+      .write_addr(aw_addr_reg),
+      .write_data(w_data_reg),
+      .write_strb(w_strb_reg),
+      .write_hit(shadow_write_hit),
+      .read_addr(ar_addr_reg),
+      .read_hit(shadow_read_hit),
+      .read_data(shadow_read_data),
+      .push(push_request),
+      .dispatch(dispatch),
+      .push_dropped(push_dropped),
+      .queue_full(queue_full),
+      .queue_count(queue_count),
+      .candidate_valid(candidate_valid),
+      .check_start(check_start),
+      .candidate_mode(candidate_mode),
+      .candidate_format(candidate_format),
+      .candidate_shift(candidate_shift),
+      .candidate_pairs_m1(candidate_pairs_m1),
+      .candidate_tag(candidate_tag),
+      .candidate_src(candidate_src),
+      .candidate_stride(candidate_stride),
+      .candidate_width(candidate_width),
+      .candidate_height(candidate_height),
+      .candidate_dst(candidate_dst),
+      .candidate_bins(candidate_bins),
+      .candidate_offset(candidate_offset),
+      .candidate_tiles_x(candidate_tiles_x),
+      .candidate_tiles_y(candidate_tiles_y),
+      .candidate_tile_width(candidate_tile_width),
+      .candidate_tile_height(candidate_tile_height),
+      .candidate_k1(candidate_k1),
+      .candidate_k2(candidate_k2)
+  );
 
   // DESCRIPTOR CHECK
   wire check_done;
@@ -578,7 +358,7 @@ module csw_regs #(
   ) u_check (
       .clk(clk),
       .rst_n(rst_n),
-      .start(check_start_reg),
+      .start(check_start),
       .mode(candidate_mode),
       .format(candidate_format),
       .pairs_m1(candidate_pairs_m1),
@@ -624,7 +404,7 @@ module csw_regs #(
   wire units_ready = fetch_job_ready && index_job_ready && private_job_ready && out_job_ready;
   wire entry_free;
 
-  assign dispatch = rst_n && candidate_valid_reg && check_done && !check_start_reg && init_done &&
+  assign dispatch = rst_n && candidate_valid && check_done && !check_start && init_done &&
       !set_busy_reg[dispatch_set_reg] && entry_free && units_ready;
 
   assign job_push = dispatch;
@@ -637,8 +417,8 @@ module csw_regs #(
   assign job_width = candidate_width;
   assign job_height = candidate_height;
   assign job_dst_base = candidate_dst;
-  assign job_shift = candidate_reg[DESC_SHIFT+:`CSW_SHIFT_WIDTH];
-  assign job_offset = candidate_reg[DESC_OFFSET+:`CSW_OFFSET_WIDTH];
+  assign job_shift = candidate_shift;
+  assign job_offset = candidate_offset;
   assign job_bins = candidate_bins;
   assign job_tiles_x = candidate_tiles_x;
   assign job_tiles_y = candidate_tiles_y;
@@ -739,14 +519,12 @@ module csw_regs #(
 
   // STATUS
   assign status_word = {
-    7'd0, irq_reg, 3'd0, done_count, 3'd0, queue_count_reg, 5'd0, queue_full, busy, init_done
+    7'd0, irq_reg, 3'd0, done_count, 3'd0, queue_count, 5'd0, queue_full, busy, init_done
   };
 
   // READ DATA
-  reg  [DATA_WIDTH-1:0] read_word;
-  reg                   read_mapped;
-  wire                  read_pair = (ar_addr_reg[WORD_ADDR_WIDTH-1:3] == REG_PAIR_PAGE);
-  wire [           2:0] read_pair_index = ar_addr_reg[2:0];
+  reg [DATA_WIDTH-1:0] read_word;
+  reg                  read_mapped;
 
   always @(*) begin
     read_mapped = 1'b1;
@@ -759,24 +537,12 @@ module csw_regs #(
       REG_STATUS: read_word = status_word;
       REG_ERROR: read_word = error_word;
       REG_SWEEP_PERIOD: read_word = sweep_period_word;
-      REG_DESC_CTRL: read_word = ctrl_word;
-      REG_DESC_SRC_LO: read_word = src_lo_word;
-      REG_DESC_SRC_HI: read_word = src_hi_word;
-      REG_DESC_STRIDE: read_word = stride_word;
-      REG_DESC_ROI: read_word = roi_word;
-      REG_DESC_DST_LO: read_word = dst_lo_word;
-      REG_DESC_DST_HI: read_word = dst_hi_word;
-      REG_DESC_BINS: read_word = bins_word;
-      REG_DESC_OFFSET: read_word = offset_word;
-      REG_DESC_TILES: read_word = tiles_word;
-      REG_DESC_TILE_SIZE: read_word = tile_size_word;
       REG_DESC_PUSH: read_word = {DATA_WIDTH{1'b0}};
       REG_DONE_HEAD: read_word = done_head_word;
       REG_DONE_POP: read_word = {DATA_WIDTH{1'b0}};
       default: begin
-        read_mapped = read_pair;
-        read_word = read_pair ? {18'd0, desc_k2_reg[read_pair_index], 2'd0,
-            desc_k1_reg[read_pair_index]} : {DATA_WIDTH{1'b0}};
+        read_mapped = shadow_read_hit;
+        read_word   = shadow_read_data;
       end
     endcase
   end

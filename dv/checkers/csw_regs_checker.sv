@@ -1,4 +1,4 @@
-// Handshake, queue and dispatch properties of csw_regs.
+// Handshake, dispatch, completion and interrupt properties of csw_regs.
 module csw_regs_checker (
     input wire clk,
     input wire rst_n,
@@ -42,7 +42,6 @@ module csw_regs_checker (
 
     // QUEUES
     input wire [4:0] queue_count,
-    input wire       push_request,
     input wire       entry_free,
     input wire [4:0] done_count,
     input wire       busy,
@@ -121,15 +120,6 @@ module csw_regs_checker (
   else $error("csw_regs: release of a free set");
 
   // QUEUES
-  assert_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 5'd16)
-  else $error("csw_regs: descriptor queue over 16");
-
-  assert_queue_full_drop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      push_request && queue_count == 5'd16 && !job_push |=> queue_count == 5'd16)
-  else $error("csw_regs: push into a full queue was taken");
-
   assert_done_bound :
   assert property (@(posedge clk) disable iff (!rst_n) done_count <= 5'd16)
   else $error("csw_regs: completion queue over 16");
