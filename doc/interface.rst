@@ -104,7 +104,8 @@ may arrive in either order, and its response follows both.
 Offset     Name              Access  Fields
 =========  ================  ======  =====================================================
 ``0x000``  ``ID``            RO      ``0x43535748``
-``0x004``  ``VERSION``       RO      ``0x00010000``
+``0x004``  ``VERSION``       RO      [15:0] ``MINOR`` = 0, [31:16] ``MAJOR`` = 1,
+                                     ``0x00010000`` for release 1.0
 ``0x008``  ``CAPS0``         RO      [7:0] ``LANES``, [15:8] ``BANKS``,
                                      [23:16] ``WORDS_PER_BEAT``
 ``0x00C``  ``CAPS1``         RO      [15:0] ``SHARED_BINS``, [31:16] ``PRIV_BINS``

@@ -101,7 +101,9 @@ module csw_regs #(
 
   // CONSTANT REGISTERS
   localparam [DATA_WIDTH-1:0] ID_VALUE = 32'h4353_5748;
-  localparam [DATA_WIDTH-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam [15:0] VERSION_MAJOR = 16'd1;
+  localparam [15:0] VERSION_MINOR = 16'd0;
+  localparam [DATA_WIDTH-1:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
   localparam [7:0] CAPS_LANES = LANES[7:0];
   localparam [7:0] CAPS_BANKS = BANKS[7:0];
   localparam [7:0] CAPS_WORDS_PER_BEAT = WORDS_PER_BEAT[7:0];
