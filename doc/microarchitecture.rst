@@ -51,6 +51,12 @@ unit's own FIFO level, never on ``job_push``. csw_regs pushes only when all
 four are high. A unit pops its context when it has finished the job (at the
 job's marker, or at retirement for csw_out).
 
+Inside csw_regs, the ``job_*`` fields come from the candidate register of
+csw_regs_queue, which also holds the shadow registers and the descriptor
+queue, and from the verdict of csw_regs_check. csw_regs itself keeps the
+slave, the dispatch gating, the completion entries (csw_regs_done) and the
+interrupt.
+
 =======================  ======  ================================================
 Signal                   Width   Meaning
 =======================  ======  ================================================

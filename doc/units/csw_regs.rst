@@ -4,10 +4,16 @@ csw_regs design notes
 csw_regs is the block's software face. It holds the AXI4-Lite slave, the
 descriptor shadow registers, the 16-entry descriptor queue, the descriptor
 check, the dispatcher, the 16-entry completion queue, the sticky errors and
-``irq``. The RTL is split into ``csw_regs`` (slave, registers, queue,
-dispatch, errors and interrupt), ``csw_regs_check`` (field rules and the
-bin-count product) and ``csw_regs_done`` (completion entries). Software sees
-the register map through ``include/csw_regs.h``.
+``irq``. The RTL is split into four modules:
+
+* ``csw_regs``: the slave, the global registers, dispatch, sticky errors and
+  the interrupt.
+* ``csw_regs_queue``: the descriptor shadow registers, the descriptor queue
+  and the candidate that drives the job context.
+* ``csw_regs_check``: the field rules and the bin-count product.
+* ``csw_regs_done``: the completion entries.
+
+Software sees the register map through ``include/csw_regs.h``.
 
 Ports
 -----
@@ -49,8 +55,38 @@ response waits.
 * Every ready and valid output is gated with ``rst_n``, so nothing is
   accepted or offered while reset is low, even in the first reset cycle.
 
+csw_regs decodes the global registers, ``DESC_PUSH``, ``DONE_HEAD`` and
+``DONE_POP`` itself. Every other held write and read address goes to
+csw_regs_queue, which decodes the descriptor words and pairs and reports a
+hit. An address that neither module claims answers SLVERR.
+
 Descriptor queue and check
 --------------------------
+
+csw_regs_queue takes the write and read path of the descriptor words from
+the slave, and the push and dispatch strobes from csw_regs. It returns the
+queue state and the candidate's fields.
+
+==========================  ====  ==========  =============================================
+Port                        Dir   Width       Use
+==========================  ====  ==========  =============================================
+``write_fire``              in    1           held write takes effect
+``write_addr``              in    10          held write word address
+``write_data``              in    32          held write data
+``write_strb``              in    4           held write strobes
+``write_hit``               out   1           ``write_addr`` is a descriptor word or pair
+``read_addr``               in    10          held read word address
+``read_hit``                out   1           ``read_addr`` is a descriptor word or pair
+``read_data``               out   32          descriptor word at ``read_addr``, else 0
+``push``                    in    1           ``DESC_PUSH`` written with a strobe set
+``dispatch``                in    1           candidate dispatched (``job_push``)
+``push_dropped``            out   1           push while the queue is full
+``queue_full``              out   1           ``DESC_FULL``
+``queue_count``             out   5           ``DESC_COUNT``
+``candidate_valid``         out   1           candidate register holds the head
+``check_start``             out   1           candidate loaded in the previous cycle
+``candidate_*``             out   field       descriptor fields of the candidate
+==========================  ====  ==========  =============================================
 
 A push copies the shadow registers (337 bits) into the queue. The head
 entry is copied into a candidate register, checked, and drives the
@@ -152,9 +188,11 @@ Test (large, small)      Content
 =======================  ==============================================================
 
 The bound checker ``csw_regs_checker`` asserts low ready and valid in reset,
-held responses, SLVERR data, dispatch gating, set state, queue and
-completion bounds, a stable context before dispatch and the interrupt
-timing. All 14 tests pass on the team simulator. The testbench also builds
+held responses, SLVERR data, dispatch gating, set state, the completion
+bound, a stable context before dispatch and the interrupt timing.
+``csw_regs_queue_checker`` is bound to csw_regs_queue and asserts the
+descriptor queue bound and that a push into a full queue is dropped. All 14
+tests pass on the team simulator. The testbench also builds
 and passes in Verilator (``regs-done-small`` was run). Eight one-line faults
 (W1C priority, full-queue push, the shared-bin limit, set gating, the pair
 range, pop during retirement, ready in reset and byte strobes) were each
