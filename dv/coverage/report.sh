@@ -1,0 +1,129 @@
+#!/usr/bin/env bash
+# Merge the coverage of the passing tests per build and over both, apply the exclusions,
+# and check the line and branch figures of rtl/ against the limit.
+# usage: report.sh COV_DIR EXCLUSIONS LIMIT TEST_NAMES...
+set -u
+out=$1
+exclusions=$2
+limit=$3
+shift 3
+report=$out/report
+rm -rf "$report"
+mkdir -p "$report"
+failures=()
+for tool in verilator_coverage lcov; do
+  command -v $tool >/dev/null || { echo "missing tool: $tool"; exit 1; }
+done
+[ -f "$exclusions" ] || { echo "missing exclusion list $exclusions"; exit 1; }
+lcov_options=(--quiet --rc branch_coverage=1)
+
+# PASSING TESTS
+declare -A data=([large]="" [small]="")
+for name in "$@"; do
+  grep -q '^PASS' "$out/logs/$name.result" 2>/dev/null || continue
+  file=$(sed -n 's/^CSW_COVERAGE_DATA //p' "$out/logs/$name.log" | head -n 1)
+  case $name in
+    *-small | top-small-*) build=small ;;
+    *) build=large ;;
+  esac
+  if [ -s "$file" ]; then
+    data[$build]+=" $file"
+  else
+    failures+=("no coverage data from passing test $name")
+  fi
+done
+
+# MERGE
+# Line and branch points lose their instance and module names, so the merge adds up
+# every instance and parameter set of a source point. A lane's code then counts as
+# covered when any lane ran it.
+for build in large small; do
+  if [ -z "${data[$build]}" ]; then
+    failures+=("no coverage data for the $build build")
+    continue
+  fi
+  # shellcheck disable=SC2086
+  verilator_coverage --write "$report/$build-instances.dat" ${data[$build]} ||
+    failures+=("merge of the $build build failed")
+  sed -E "/\x01t\x02(line|branch)\x01/{s/\x01h\x02[^']*//;s/\x01page\x02[^\x01]*//}" \
+    "$report/$build-instances.dat" >"$report/$build-points.dat"
+  verilator_coverage --write "$report/$build.dat" "$report/$build-points.dat" ||
+    failures+=("merge of the $build build failed")
+done
+
+# EXCLUSIONS
+# FILE LINE TYPE OBJECT BUILD REASON, where TYPE and OBJECT are the point's type
+# (line or branch) and object (block, if, else, case and so on)
+line_number=0
+while read -r file line type object build reason; do
+  line_number=$((line_number + 1))
+  case $file in '' | '#'*) continue ;; esac
+  where="$exclusions:$line_number"
+  if ! [[ $line =~ ^[0-9]+$ && $type =~ ^(line|branch)$ && $build =~ ^(large|small|both)$ && -n $reason ]]; then
+    failures+=("$where: expected FILE LINE line|branch OBJECT large|small|both REASON")
+    continue
+  fi
+  pattern="^(?=.*\x01f\x02\Q$file\E\x01)(?=.*\x01l\x02$line\x01)(?=.*\x01t\x02$type\x01)"
+  pattern+="(?=.*\x01o\x02\Q$object\E\x01)"
+  for target in large small; do
+    [ "$build" = both ] || [ "$build" = "$target" ] || continue
+    [ -f "$report/$target.dat" ] || continue
+    matched=$(grep -a -c -P "$pattern" "$report/$target.dat")
+    hits=$(grep -a -P "$pattern" "$report/$target.dat" | awk '{sum += $NF} END {print sum + 0}')
+    [ "$matched" -gt 0 ] || failures+=("$where: exclusion matches no coverage point in the $target build")
+    [ "$hits" -eq 0 ] || failures+=("$where: excluded point was hit $hits times in the $target build")
+    grep -a -v -P "$pattern" "$report/$target.dat" >"$report/$target.tmp"
+    mv "$report/$target.tmp" "$report/$target.dat"
+  done
+done <"$exclusions"
+if [ -f "$report/large.dat" ] && [ -f "$report/small.dat" ]; then
+  verilator_coverage --write "$report/both.dat" "$report/large.dat" "$report/small.dat" ||
+    failures+=("merge of both builds failed")
+fi
+
+# FIGURES
+for build in large small both; do
+  [ -f "$report/$build.dat" ] || continue
+  verilator_coverage --write-info "$report/$build-all.info" "$report/$build.dat" &&
+    lcov "${lcov_options[@]}" --extract "$report/$build-all.info" 'rtl/*' \
+      --output-file "$report/$build.info" >"$report/$build-extract.log" 2>&1 &&
+    lcov "${lcov_options[@]}" --list "$report/$build.info" >"$report/$build-files.txt" 2>&1 &&
+    lcov --rc branch_coverage=1 --summary "$report/$build.info" >"$report/$build-summary.txt" 2>&1 ||
+    { failures+=("no lcov summary of the $build build"); continue; }
+  echo "$build build$([ $build = both ] && echo 's together')"
+  for kind in lines branches; do
+    figure=$(sed -nE "s/^ *$kind\.+: ([0-9.]+)% \(([0-9]+) of ([0-9]+) $kind\)$/\2 \3 \1/p" \
+      "$report/$build-summary.txt")
+    if [ -z "$figure" ]; then
+      failures+=("$build: no $kind figure in the lcov summary")
+      continue
+    fi
+    read -r hit total percent <<<"$figure"
+    echo "  $kind $hit/$total, $percent%"
+    [ $((hit * 100)) -ge $((total * limit)) ] || failures+=("$build: $kind $percent%, below $limit%")
+  done
+done
+verilator_coverage --annotate "$report/annotated" --annotate-min 1 "$report/both.dat" >/dev/null 2>&1 ||
+  failures+=("annotation failed")
+
+# COVER POINTS
+# Covergroups keep their instance names, which carry the bin names.
+if [ -f "$report/both.dat" ]; then
+  for type in covergroup user; do
+    verilator_coverage --filter-type $type --write "$report/cover-$type.dat" \
+      "$report/large-instances.dat" "$report/small-instances.dat"
+  done
+  verilator_coverage --write "$report/cover.dat" "$report/cover-covergroup.dat" "$report/cover-user.dat" &&
+    verilator_coverage --report summary,hier --levels 1 "$report/cover.dat" \
+      >"$report/cover_points.txt" 2>&1 ||
+    failures+=("no cover point report")
+  grep -E '^ +(covergroup|user) +:' "$report/cover_points.txt" | head -n 2 | sed 's/^ */cover points, /'
+fi
+
+echo "details in $report"
+if [ ${#failures[@]} -gt 0 ]; then
+  echo "coverage failed:"
+  printf '  %s\n' "${failures[@]}"
+  exit 1
+fi
+echo "coverage passed"
