@@ -5,7 +5,9 @@ module csw_bins #(
     parameter LANES = 16,
     parameter AXI_DATA_WIDTH = 256,
     parameter SHARED_BINS = 4096,
-    parameter BANKS = 16
+    parameter BANKS = 16,
+    parameter PRIV_WIDTH = `CSW_PRIV_WIDTH,
+    parameter BIN_WIDTH = `CSW_BIN_WIDTH
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,18 +15,18 @@ module csw_bins #(
     output wire init_done,
 
     // BANK QUEUES
-    input  wire [                                  BANKS-1:0] bank_valid,
-    output wire [                                  BANKS-1:0] bank_ready,
-    input  wire [                                  BANKS-1:0] bank_marker,
-    input  wire [                                  BANKS-1:0] bank_read_error,
-    input  wire [                                  BANKS-1:0] bank_set,
-    input  wire [        BANKS*$clog2(SHARED_BINS/BANKS)-1:0] bank_addr,
-    input  wire [BANKS*(`CSW_PRIV_WIDTH+2*$clog2(LANES))-1:0] bank_weight,
+    input  wire [                             BANKS-1:0] bank_valid,
+    output wire [                             BANKS-1:0] bank_ready,
+    input  wire [                             BANKS-1:0] bank_marker,
+    input  wire [                             BANKS-1:0] bank_read_error,
+    input  wire [                             BANKS-1:0] bank_set,
+    input  wire [   BANKS*$clog2(SHARED_BINS/BANKS)-1:0] bank_addr,
+    input  wire [BANKS*(PRIV_WIDTH+2*$clog2(LANES))-1:0] bank_weight,
 
     // SIDE BINS
-    input wire [                                    1:0] side_valid,
-    input wire                                           side_set,
-    input wire [2*(`CSW_PRIV_WIDTH+2*$clog2(LANES))-1:0] side_weight,
+    input wire [                               1:0] side_valid,
+    input wire                                      side_set,
+    input wire [2*(PRIV_WIDTH+2*$clog2(LANES))-1:0] side_weight,
 
     // SET STATE
     output wire [1:0] set_drained,
@@ -34,20 +36,19 @@ module csw_bins #(
     input  wire       set_release_id,
 
     // READOUT
-    input  wire                                                       rd_valid,
-    input  wire                                                       rd_set,
-    input  wire                                                       rd_side,
-    input  wire [                            $clog2(SHARED_BINS)-1:0] rd_bin,
-    output wire                                                       rd_data_valid,
-    output wire [(AXI_DATA_WIDTH/`CSW_WORD_WIDTH)*`CSW_BIN_WIDTH-1:0] rd_data
+    input  wire                                                  rd_valid,
+    input  wire                                                  rd_set,
+    input  wire                                                  rd_side,
+    input  wire [                       $clog2(SHARED_BINS)-1:0] rd_bin,
+    output wire                                                  rd_data_valid,
+    output wire [(AXI_DATA_WIDTH/`CSW_WORD_WIDTH)*BIN_WIDTH-1:0] rd_data
 );
 
-  localparam BIN_WIDTH = `CSW_BIN_WIDTH;
   localparam BIN_INDEX_WIDTH = $clog2(SHARED_BINS);
   localparam BANK_BINS = SHARED_BINS / BANKS;
   localparam BANK_ADDR_WIDTH = $clog2(BANK_BINS);
   localparam BANK_SELECT_WIDTH = $clog2(BANKS);
-  localparam MERGE_WIDTH = `CSW_PRIV_WIDTH + 2 * $clog2(LANES);
+  localparam MERGE_WIDTH = PRIV_WIDTH + 2 * $clog2(LANES);
   localparam WORDS_PER_BEAT = AXI_DATA_WIDTH / `CSW_WORD_WIDTH;
   localparam GROUPS = BANKS / WORDS_PER_BEAT;
   localparam GROUP_WIDTH = (GROUPS > 1) ? $clog2(GROUPS) : 1;
@@ -124,7 +125,8 @@ module csw_bins #(
 
       csw_bins_bank #(
           .BANK_BINS(BANK_BINS),
-          .WEIGHT_WIDTH(MERGE_WIDTH)
+          .WEIGHT_WIDTH(MERGE_WIDTH),
+          .BIN_WIDTH(BIN_WIDTH)
       ) u_bank (
           .clk(clk),
           .rst_n(rst_n),

@@ -3,7 +3,8 @@
 
 module csw_bins_bank #(
     parameter BANK_BINS = 256,
-    parameter WEIGHT_WIDTH = 32
+    parameter WEIGHT_WIDTH = 32,
+    parameter BIN_WIDTH = `CSW_BIN_WIDTH
 ) (
     input wire clk,
     input wire rst_n,
@@ -24,7 +25,7 @@ module csw_bins_bank #(
     input  wire                         readout_valid,
     input  wire                         readout_set,
     input  wire [$clog2(BANK_BINS)-1:0] readout_addr,
-    output wire [   `CSW_BIN_WIDTH-1:0] readout_data,
+    output wire [        BIN_WIDTH-1:0] readout_data,
 
     // RETIREMENT AND FLAGS
     output wire retire_valid,
@@ -35,7 +36,6 @@ module csw_bins_bank #(
 );
 
   localparam ADDR_WIDTH = $clog2(BANK_BINS);
-  localparam BIN_WIDTH = `CSW_BIN_WIDTH;
   localparam SUM_WIDTH = BIN_WIDTH + 1;
   localparam [BIN_WIDTH-1:0] BIN_MAX = {1'b0, {(BIN_WIDTH - 1) {1'b1}}};
   localparam [BIN_WIDTH-1:0] BIN_MIN = {1'b1, {(BIN_WIDTH - 1) {1'b0}}};

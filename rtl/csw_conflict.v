@@ -5,10 +5,11 @@ module csw_conflict #(
     parameter LANES = 16,
     parameter SHARED_BINS = 4096,
     parameter BANKS = 16,
+    parameter PRIV_WIDTH = `CSW_PRIV_WIDTH,
     // derived widths, never overridden
     parameter BIN_INDEX_WIDTH = $clog2(SHARED_BINS),
     parameter BANK_ADDR_WIDTH = $clog2(SHARED_BINS / BANKS),
-    parameter UPDATE_WIDTH = `CSW_PRIV_WIDTH + $clog2(LANES),
+    parameter UPDATE_WIDTH = PRIV_WIDTH + $clog2(LANES),
     parameter MERGE_WIDTH = UPDATE_WIDTH + $clog2(LANES)
 ) (
     input wire clk,

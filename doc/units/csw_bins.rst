@@ -35,8 +35,33 @@ Port                   Dir   Width                              Use
 ``rd_set``, ``rd_side``  in  1, 1                               set, and side bins instead of value bins
 ``rd_bin``             in    ``BIN_INDEX_WIDTH``                first bin, a multiple of ``WORDS_PER_BEAT``
 ``rd_data_valid``      out   1                                  three cycles after ``rd_valid``
-``rd_data``            out   ``WORDS_PER_BEAT x 48``            bins ``rd_bin`` up, word 0 low
+``rd_data``            out   ``WORDS_PER_BEAT x BIN_WIDTH``     bins ``rd_bin`` up, word 0 low
 =====================  ====  =================================  ==========================================
+
+Parameters
+----------
+
+The top level sets the first four, and the two widths keep their defaults in
+both builds. The formal harnesses narrow them so that the clamp can be reached
+within a few cycles.
+
+==================  =====================  =======================================
+Parameter           Default                Use
+==================  =====================  =======================================
+``LANES``           16                     lanes of the private unit, sets
+                                           ``MERGE_WIDTH``
+``AXI_DATA_WIDTH``  256                    read data bus, ``WORDS_PER_BEAT`` words
+``SHARED_BINS``     4096                   bins per set
+``BANKS``           16                     banks, each ``SHARED_BINS / BANKS`` deep
+``PRIV_WIDTH``      24                     private value width, ``MERGE_WIDTH`` is
+                                           ``PRIV_WIDTH + 2 log2(LANES)``
+``BIN_WIDTH``       48                     shared and side bin width, clamp limits
+                                           -2^(BIN_WIDTH-1) and 2^(BIN_WIDTH-1) - 1
+==================  =====================  =======================================
+
+``csw_bins_bank`` takes ``BIN_WIDTH`` and the weight width
+(``WEIGHT_WIDTH``, set to ``MERGE_WIDTH``) from csw_bins. The split add needs
+a weight wider than ``BIN_WIDTH / 3`` bits and at most ``BIN_WIDTH`` bits wide.
 
 Accumulation pipeline
 ---------------------

@@ -23,6 +23,13 @@ Port                  Width                                Large  Small
 ``side_weight``       ``2 x MERGE_WIDTH``                  2x32   2x28
 ====================  ===================================  =====  =====
 
+``UPDATE_WIDTH`` is ``PRIV_WIDTH + log2(LANES)`` and ``MERGE_WIDTH`` is
+``UPDATE_WIDTH + log2(LANES)``. ``PRIV_WIDTH`` is a parameter (default 24,
+the private value width) that both builds leave at its default. The formal
+harness narrows it. The other width parameters of the module header follow
+from ``LANES``, ``SHARED_BINS``, ``BANKS`` and ``PRIV_WIDTH`` and are never
+set.
+
 ``acc_ready`` comes from a register. It is low in the first cycle after reset
 and while the input skid buffer holds a second beat.
 
