@@ -142,7 +142,9 @@ PNR_CORES := $(shell cores=$$(( $(JOBS) / $(PNR_JOBS) )); [ $$cores -lt 1 ] && c
 endif
 
 PNR_CONFIG := $(CURDIR)/syn/layout/config.mk
-pnr_flow = $(MAKE) --no-print-directory -C $(BUILD)/pnr/$(1) -f $(FLOW_HOME)/Makefile \
+# The flow runs its steps one at a time, because its makefile misses some
+# prerequisites under -j (2_1_floorplan.sdc) and stopped before the floorplan.
+pnr_flow = $(MAKE) --no-print-directory -j1 -C $(BUILD)/pnr/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(basename $(1)) WORK_HOME=. OPENROAD_EXE=$(PNR_EXE) \
   NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(CURDIR)/$(BUILD)/synth/units/$(1)/$(basename $(1)).v
 pnr_values = $(call synth_values,$(basename $(1)),$(patsubst .%,%,$(suffix $(1))))
