@@ -33,7 +33,7 @@ EQUIV := eqcheck
 equiv_check = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
 # $(call equiv_check_within,SECONDS,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR): the same, with
 # a wall-clock budget of SECONDS in place of 900; a run out of budget exits 2
-equiv_check_within = EQUIV_BUDGET_S=$(1) tools/equiv.sh $(2) $(3) $(4) $(5) $(6)
+equiv_check_within = env EQUIV_BUDGET_S=$(1) tools/equiv.sh $(2) $(3) $(4) $(5) $(6)
 
 # Tools the per-landing checks need
 TOOL_COMMANDS := poppy gatesyn
