@@ -50,20 +50,23 @@ gls-$(1)-$(GLS_TEST): $(call gls_netlist,$(1))
 gls-$(1)-x-start: $(call gls_netlist,$(1))
 	@$$(call gls_sim,$(1),$$@) $(GLS_MONITOR) +TEST=$(GLS_START_TEST) +CASES=$(TOP_CASES)
 
+# The checker keeps its own budget. The timeout only guards against a run that
+# ignores it.
 gls-equiv-$(1): $(call gls_netlist,$(1))
 	@echo "equivalence $(1), budget $(GLS_EQUIV_SECONDS) s"
 	@start=$$$$(date +%s); \
-	$$(call equiv_check_within,$(GLS_EQUIV_SECONDS),csw_hist_$(1),rtl/$(1).f,$(call gls_netlist,$(1)),$(GLS_DIR)/$(1)/stages,$(GLS_DIR)/$(1)/equiv) \
+	timeout $$$$(( $(GLS_EQUIV_SECONDS) + 300 )) $$(call equiv_check_within,$(GLS_EQUIV_SECONDS),csw_hist_$(1),rtl/$(1).f,$(call gls_netlist,$(1)),$(GLS_DIR)/$(1)/stages,$(GLS_DIR)/$(1)/equiv) \
 	  > $(GLS_DIR)/$(1)/equiv.log 2>&1; \
 	status=$$$$?; \
 	seconds=$$$$(( $$$$(date +%s) - start )); \
 	case $$$$status in \
 	  0) verdict="proved equal to the RTL" ;; \
-	  1) verdict="not equal to the RTL" ;; \
-	  2) verdict="no answer" ;; \
-	  *) verdict="check did not run (exit $$$$status)" ;; \
+	  1) verdict="FAILED, not equal to the RTL" ;; \
+	  2) verdict="FAILED, no answer" ;; \
+	  124) verdict="FAILED, stopped 300 s past its budget" ;; \
+	  *) verdict="FAILED, the check did not run (exit $$$$status)" ;; \
 	esac; \
-	echo "$(1): $$$$([ $$$$status -eq 0 ] && echo proved || echo failed), $$$$verdict after $$$$seconds s of $(GLS_EQUIV_SECONDS) s, see $(GLS_DIR)/$(1)/equiv" \
+	echo "$(1): $$$$verdict after $$$$seconds s of a $(GLS_EQUIV_SECONDS) s budget, see $(GLS_DIR)/$(1)/equiv" \
 	  | tee $(GLS_DIR)/$(1)/equiv.result; \
 	exit $$$$status
 endef
