@@ -36,34 +36,34 @@ Ports
 
 Every port is synchronous to ``clk``. The reference clock is 384 MHz.
 
-==================  =====  ================  ==========================================
-Port                Dir    Width             Use
-==================  =====  ================  ==========================================
-``clk``             in     1                 clock
-``rst_n``           in     1                 synchronous reset, active low
-``s_axil_aw*``      in     addr 12           register write address (``awaddr``,
-                                             ``awprot``, ``awvalid``, ``awready``)
-``s_axil_w*``       in     32                register write data (``wdata``, ``wstrb``,
-                                             ``wvalid``, ``wready``)
-``s_axil_b*``       out    2                 write response (``bresp``, ``bvalid``,
-                                             ``bready``)
-``s_axil_ar*``      in     addr 12           register read address (``araddr``,
-                                             ``arprot``, ``arvalid``, ``arready``)
-``s_axil_r*``       out    32                read data (``rdata``, ``rresp``,
-                                             ``rvalid``, ``rready``)
-``m_axi_ar*``       out    addr 40           pixel read address: ``arid``, ``araddr``,
-                                             ``arlen``, ``arsize``, ``arburst``,
-                                             ``arlock``, ``arcache``, ``arprot``,
-                                             ``arqos``, ``arvalid``, ``arready``
+==================  =====  ==================  ==========================================
+Port                Dir    Width               Use
+==================  =====  ==================  ==========================================
+``clk``             in     1                   clock
+``rst_n``           in     1                   synchronous reset, active low
+``s_axil_aw*``      in     addr 12             register write address (``awaddr``,
+                                               ``awprot``, ``awvalid``, ``awready``)
+``s_axil_w*``       in     32                  register write data (``wdata``, ``wstrb``,
+                                               ``wvalid``, ``wready``)
+``s_axil_b*``       out    2                   write response (``bresp``, ``bvalid``,
+                                               ``bready``)
+``s_axil_ar*``      in     addr 12             register read address (``araddr``,
+                                               ``arprot``, ``arvalid``, ``arready``)
+``s_axil_r*``       out    32                  read data (``rdata``, ``rresp``,
+                                               ``rvalid``, ``rready``)
+``m_axi_ar*``       out    addr 40             pixel read address: ``arid``, ``araddr``,
+                                               ``arlen``, ``arsize``, ``arburst``,
+                                               ``arlock``, ``arcache``, ``arprot``,
+                                               ``arqos``, ``arvalid``, ``arready``
 ``m_axi_r*``        in     ``AXI_DATA_WIDTH``  pixel read data: ``rid``, ``rdata``,
-                                             ``rresp``, ``rlast``, ``rvalid``, ``rready``
-``m_axi_aw*``       out    addr 40           result write address, same fields as AR
+                                               ``rresp``, ``rlast``, ``rvalid``, ``rready``
+``m_axi_aw*``       out    addr 40             result write address, same fields as AR
 ``m_axi_w*``        out    ``AXI_DATA_WIDTH``  result write data: ``wdata``, ``wstrb``,
-                                             ``wlast``, ``wvalid``, ``wready``
-``m_axi_b*``        in     2                 write response: ``bid``, ``bresp``,
-                                             ``bvalid``, ``bready``
-``irq``             out    1                 level interrupt, active high
-==================  =====  ================  ==========================================
+                                               ``wlast``, ``wvalid``, ``wready``
+``m_axi_b*``        in     2                   write response: ``bid``, ``bresp``,
+                                               ``bvalid``, ``bready``
+``irq``             out    1                   level interrupt, active high
+==================  =====  ==================  ==========================================
 
 AXI IDs are ``AXI_ID_WIDTH`` = 4 bits wide. The block uses ID 0 for every read
 and every write, so responses return in order. It ignores ``rid`` and ``bid``.
@@ -100,42 +100,42 @@ no effect. Writes to read-only registers are ignored and answer OKAY. The
 slave handles one read and one write at a time. A write's address and data
 may arrive in either order, and its response follows both.
 
-=========  ================  ======  =====================================================
-Offset     Name              Access  Fields
-=========  ================  ======  =====================================================
-``0x000``  ``ID``            RO      ``0x43535748``
-``0x004``  ``VERSION``       RO      [15:0] ``MINOR`` = 0, [31:16] ``MAJOR`` = 1,
-                                     ``0x00010000`` for release 1.0
-``0x008``  ``CAPS0``         RO      [7:0] ``LANES``, [15:8] ``BANKS``,
-                                     [23:16] ``WORDS_PER_BEAT``
-``0x00C``  ``CAPS1``         RO      [15:0] ``SHARED_BINS``, [31:16] ``PRIV_BINS``
-``0x010``  ``IRQ_ENABLE``    RW      [0] ``DONE``, [1] ``ERROR``
-``0x014``  ``STATUS``        RO      [0] ``INIT_DONE``, [1] ``BUSY``, [2] ``DESC_FULL``,
-                                     [12:8] ``DESC_COUNT``, [20:16] ``DONE_COUNT``,
-                                     [24] ``IRQ``
-``0x018``  ``ERROR``         W1C     [0] ``QUEUE_OVERFLOW``, [1] ``CONFIG``, [2] ``READ``,
-                                     [3] ``WRITE``, [4] ``BIN_OVERFLOW``
-``0x01C``  ``SWEEP_PERIOD``  RW      [23:0] cycles between private sweeps, 0 is off
-``0x100``  ``DESC_CTRL``     RW      [0] ``MODE``, [3:2] ``FORMAT``, [7:4] ``SHIFT``,
-                                     [10:8] ``PAIRS_M1``, [23:16] ``TAG``
-``0x104``  ``DESC_SRC_LO``   RW      [31:0] ROI base, bits 31:0
-``0x108``  ``DESC_SRC_HI``   RW      [7:0] ROI base, bits 39:32
-``0x10C``  ``DESC_STRIDE``   RW      [23:0] row stride in bytes
-``0x110``  ``DESC_ROI``      RW      [15:0] ``WIDTH`` in pixels, [31:16] ``HEIGHT`` in rows
-``0x114``  ``DESC_DST_LO``   RW      [31:0] output base, bits 31:0
-``0x118``  ``DESC_DST_HI``   RW      [7:0] output base, bits 39:32
-``0x11C``  ``DESC_BINS``     RW      [12:0] ``BINS``, value bins per tile
-``0x120``  ``DESC_OFFSET``   RW      [15:0] ``OFFSET``
-``0x124``  ``DESC_TILES``    RW      [12:0] ``TILES_X``, [28:16] ``TILES_Y``
-``0x128``  ``DESC_TILE_SIZE``  RW    [15:0] ``TILE_WIDTH``, [31:16] ``TILE_HEIGHT``
-``0x140``  ``DESC_PAIR0``    RW      [5:0] ``K1``, [13:8] ``K2``; pairs 1 to 7 follow
-                                     at ``0x144`` to ``0x15C``
-``0x180``  ``DESC_PUSH``     WO      a write with any ``wstrb`` bit set pushes the
-                                     descriptor registers into the queue
-``0x200``  ``DONE_HEAD``     RO      oldest completion record, see below
-``0x204``  ``DONE_POP``      WO      a write with any ``wstrb`` bit set pops the oldest
-                                     completion record
-=========  ================  ======  =====================================================
+=========  ==================  ======  =====================================================
+Offset     Name                Access  Fields
+=========  ==================  ======  =====================================================
+``0x000``  ``ID``              RO      ``0x43535748``
+``0x004``  ``VERSION``         RO      [15:0] ``MINOR`` = 0, [31:16] ``MAJOR`` = 1,
+                                       ``0x00010000`` for release 1.0
+``0x008``  ``CAPS0``           RO      [7:0] ``LANES``, [15:8] ``BANKS``,
+                                       [23:16] ``WORDS_PER_BEAT``
+``0x00C``  ``CAPS1``           RO      [15:0] ``SHARED_BINS``, [31:16] ``PRIV_BINS``
+``0x010``  ``IRQ_ENABLE``      RW      [0] ``DONE``, [1] ``ERROR``
+``0x014``  ``STATUS``          RO      [0] ``INIT_DONE``, [1] ``BUSY``, [2] ``DESC_FULL``,
+                                       [12:8] ``DESC_COUNT``, [20:16] ``DONE_COUNT``,
+                                       [24] ``IRQ``
+``0x018``  ``ERROR``           W1C     [0] ``QUEUE_OVERFLOW``, [1] ``CONFIG``, [2] ``READ``,
+                                       [3] ``WRITE``, [4] ``BIN_OVERFLOW``
+``0x01C``  ``SWEEP_PERIOD``    RW      [23:0] cycles between private sweeps, 0 is off
+``0x100``  ``DESC_CTRL``       RW      [0] ``MODE``, [3:2] ``FORMAT``, [7:4] ``SHIFT``,
+                                       [10:8] ``PAIRS_M1``, [23:16] ``TAG``
+``0x104``  ``DESC_SRC_LO``     RW      [31:0] ROI base, bits 31:0
+``0x108``  ``DESC_SRC_HI``     RW      [7:0] ROI base, bits 39:32
+``0x10C``  ``DESC_STRIDE``     RW      [23:0] row stride in bytes
+``0x110``  ``DESC_ROI``        RW      [15:0] ``WIDTH`` in pixels, [31:16] ``HEIGHT`` in rows
+``0x114``  ``DESC_DST_LO``     RW      [31:0] output base, bits 31:0
+``0x118``  ``DESC_DST_HI``     RW      [7:0] output base, bits 39:32
+``0x11C``  ``DESC_BINS``       RW      [12:0] ``BINS``, value bins per tile
+``0x120``  ``DESC_OFFSET``     RW      [15:0] ``OFFSET``
+``0x124``  ``DESC_TILES``      RW      [12:0] ``TILES_X``, [28:16] ``TILES_Y``
+``0x128``  ``DESC_TILE_SIZE``  RW      [15:0] ``TILE_WIDTH``, [31:16] ``TILE_HEIGHT``
+``0x140``  ``DESC_PAIR0``      RW      [5:0] ``K1``, [13:8] ``K2``; pairs 1 to 7 follow
+                                       at ``0x144`` to ``0x15C``
+``0x180``  ``DESC_PUSH``       WO      a write with any ``wstrb`` bit set pushes the
+                                       descriptor registers into the queue
+``0x200``  ``DONE_HEAD``       RO      oldest completion record, see below
+``0x204``  ``DONE_POP``        WO      a write with any ``wstrb`` bit set pops the oldest
+                                       completion record
+=========  ==================  ======  =====================================================
 
 Write-only registers read 0 with OKAY. Every RW register resets to 0. The
 descriptor registers are only a staging area. A push copies them, and they
