@@ -296,11 +296,10 @@ Completion
 
 Jobs retire in dispatch order. A job retires when the write response of its
 last burst has arrived. An empty job passes through the pipeline as a marker
-only, and retires once that marker has reached the end of it and the job
-ahead of it has retired, which is some 30 cycles after its dispatch.
-At retirement the job's record becomes visible at ``DONE_HEAD`` behind all
-older records, ``DONE_COUNT`` goes up by one, and each error bit of the record
-sets the same bit of ``ERROR``.
+only, and retires once that marker has reached the end of the pipeline and
+the job ahead of it has retired. At retirement the job's record becomes
+visible at ``DONE_HEAD`` behind all older records, ``DONE_COUNT`` goes up by
+one, and each error bit of the record sets the same bit of ``ERROR``.
 
 Errors
 ------
@@ -358,8 +357,9 @@ low, sampled at the rising edge of ``clk``. From the first edge that samples
 it low until it is sampled high again, every ``ready`` and ``valid`` output
 is low and no transfer is accepted. Outputs may still show their old values
 in the cycle before that first edge. Every queued descriptor, job in flight,
-completion record, register and error bit is lost. AXI transactions outstanding when reset
-asserts are abandoned, because the interconnect is reset with the block.
+completion record, register and error bit is lost. AXI transactions
+outstanding when reset asserts are abandoned, because the interconnect is
+reset with the block.
 
 In the first cycle after ``rst_n`` rises the register slave accepts accesses
 and descriptors can be pushed. The block then clears both bin sets and the
