@@ -191,9 +191,7 @@ The bound checker ``csw_regs_checker`` asserts low ready and valid in reset,
 held responses, SLVERR data, dispatch gating, set state, the completion
 bound, a stable context before dispatch and the interrupt timing.
 ``csw_regs_queue_checker`` is bound to csw_regs_queue and asserts the
-descriptor queue bound and that a push into a full queue is dropped. All 14
-tests pass on the team simulator. The testbench also builds
-and passes in Verilator (``regs-done-small`` was run). Eight one-line faults
-(W1C priority, full-queue push, the shared-bin limit, set gating, the pair
-range, pop during retirement, ready in reset and byte strobes) were each
-applied to a copy of the RTL and each was caught.
+descriptor queue bound and that a push into a full queue is dropped.
+
+The 14 tests run in ``make test`` and again under Verilator in
+``make coverage``. All 14 passed in the simulator on commit ``8d0e302``.
