@@ -160,6 +160,9 @@ Test                     Content
                          later job checked as above
 =======================  ==========================================================
 
-Measured on both builds: 1.0 groups a cycle on the throughput ROI (16 and 4
-pixels a cycle from the first to the last beat taken), and two groups left
-after the last beat in the held test, the last one 16 cycles later.
+Measured on both builds by ``make test-fetch-throughput-large``,
+``test-fetch-throughput-small``, ``test-fetch-held-large`` and
+``test-fetch-held-small`` on commit ``39072bb``: 1.0 groups a cycle on the
+throughput ROI (16 and 4 pixels a cycle from the first to the last beat
+taken), and two groups left after the last beat in the held test, the last
+one 16 cycles later.
