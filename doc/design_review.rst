@@ -2,12 +2,11 @@ Design review
 =============
 
 The plan was reviewed before any design work by reviewers who had only the
-requirements and the plan. A second set of cases came later from a reading of
-the plan and the requirements. Each row below is a case that broke the plan,
-its severity, what we changed, and the test or run that covers it.
+requirements and the plan. Each row below is a case that broke the plan, its
+severity, what we changed, and the test or run that covers it.
 
-First review
-------------
+Review of the plan
+------------------
 
 .. list-table::
    :header-rows: 1
@@ -78,8 +77,11 @@ First review
        specification states the extra beat of an unaligned row.
      - ``top-*-hist-offsets`` (every byte offset, every pixel width); ``top-*-measure`` (``unaligned-8bit``); ``fetch-random-*`` (unit)
 
-Second review
--------------
+Later cases
+-----------
+
+Three more cases that broke the plan came up after the review. They are kept
+here in the same form.
 
 .. list-table::
    :header-rows: 1
