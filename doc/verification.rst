@@ -75,7 +75,7 @@ Tests
 
 Every test runs on both builds as ``top-large-NAME`` and ``top-small-NAME``
 with a fixed seed. Random read latency, gaps and backpressure are on in every
-test but ``measure`` and ``measure-spectral``.
+test but ``measure``, ``measure-spectral`` and ``measure-direct``.
 
 =====================  ==========================================================
 Test                   What it checks
@@ -143,6 +143,8 @@ Test                   What it checks
 ``measure``            the throughput figures below and the 256-bin job's latency
 ``measure-spectral``   the latency of a full spectral job, apart so that a miss
                        is reported on its own
+``measure-direct``     the latency of direct jobs against their bound in output
+                       beats
 ``model-spectral``     the model alone against every case file's fft2 values
 =====================  ==========================================================
 
@@ -185,9 +187,10 @@ so each race test places the access at many distances from an event that is.
 Measurements
 ------------
 
-The ``measure`` and ``measure-spectral`` tests use a fixed 120-cycle read and write response latency,
-no gaps and no backpressure, and registers at reset values except
-``IRQ_ENABLE.DONE`` and the sweep period of one job. Frames are 256x256
+The ``measure``, ``measure-spectral`` and ``measure-direct`` tests use a fixed
+120-cycle read and write response latency, no gaps and no backpressure, and
+registers at reset values except ``IRQ_ENABLE.DONE`` and the sweep period of
+one job. Frames are 256x256
 random 12-bit pixels with bus-aligned rows. Throughput is pixels over the
 cycles from the first to the last pixel beat accepted, both included. Latency
 is counted from the last pixel beat accepted to the rise of ``irq``. Each
@@ -203,6 +206,7 @@ Measurement                 Large target    Small target
 ``random-shared-bins``      10              2.5
 ``random-priv-bins-sweep``  15.5            3.8
 ``*-latency``               400 cycles      400 cycles
+``*-latency`` (direct)      80 + B + 120    80 + B + 120
 ==========================  ==============  ==============
 
 The sweep job uses a period of 4,096 cycles (large) or 600 (small). The
@@ -210,6 +214,50 @@ The sweep job uses a period of 4,096 cycles (large) or 600 (small). The
 each row takes one more beat than an aligned one. The latency is measured on
 the 256-bin (64 in the small build) job and, in ``measure-spectral``, on a
 spectral job with N = 64, 8 pairs and 8-bit pixels.
+
+``measure-direct`` checks the bound that the interface specification gives
+for jobs off the private path, 80 cycles plus the job's output beats ``B``
+plus the write response latency ``L``. Its jobs are a histogram over every shared
+bin (4,096 bins in the large build and 1,024 in the small one, with
+1,025 and 1,026 beats) and, in the small build only, a spectral job with
+N = 34, 8 pairs and 8-bit rows that start 6 bytes into a beat. The large
+build sends every spectral job to the private bins.
+
+In the small build the spectral job of ``measure-spectral`` does not use the
+private bins either, so the specification bounds it by 472 cycles. The test
+still holds it to the requirement's 400 cycles, which it misses, and it stays
+on the known-issues list.
+
+Latency results of ``make test`` on commit ``914bed9``:
+
+=====================================  =====  =====  =====  ===========
+Job                                    Large  Bound  Small  Bound
+=====================================  =====  =====  =====  ===========
+histogram, ``PRIV_BINS`` bins          347    400    251    400
+spectral, N = 64, 8 pairs              380    400    453    400 (472)
+histogram over every shared bin        1,190  1,225  1,178  1,226
+spectral, N = 34, 8 pairs                                   341    352
+=====================================  =====  =====  =====  ===========
+
+The first two jobs of the large build and the first of the small build use
+the private bins. In brackets is the specification's bound for a job whose
+test checks the requirement's figure.
+
+The 80 cycles were set from the pipeline figures and a probe. From the drain
+of the bin set to retirement the output unit needs at most ``B + L + 10``
+cycles (csw_out unit notes, Completion latency), and the interrupt follows
+retirement by one. The rest is the drain of the pixel pipeline and the bank
+queues. The direct histograms took 45 (large) and 32 (small) cycles beyond
+``B + L``. A spectral job drains slower, because its index unit holds each
+group for ``P`` cycles and up to two 8-bit groups wait in the fetch unit
+behind the last beat. We ran a variant of
+``measure-direct`` on the same commit over 42 direct spectral jobs of the
+small build (N of 18, 34, 62 and 64, 3 to 8 pairs, 8- and 16-bit pixels, rows
+0, 3 and 6 bytes off alignment). The longest took 69 cycles beyond ``B + L``,
+at N = 18 and 34 with 8 pairs, 8-bit pixels and rows 6 bytes off. The variant
+is not part of the suite. ``measure-direct`` keeps the N = 34 job, and no
+other shape is checked in CI. The 18 private spectral jobs of the same run
+(N of 8, 12 and 16 with 8 pairs) took at most 294 cycles.
 
 Cover points
 ------------
