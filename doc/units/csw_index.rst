@@ -50,9 +50,11 @@ An empty job goes from IDLE straight to RUN without touching the
 configuration, and only its marker passes.
 
 Setup takes ``max(LANES + 2, 9)`` cycles (18 in the large build, 9 in the
-small build). From a job's marker being taken to the next job's first
-``grp_ready`` we measured 22 cycles in the large build and 13 in the small
-build after a histogram job (``index-throughput-*``). The tables are:
+small build). From a histogram job's marker being taken to the next job's
+first group, ``make test-index-throughput-large`` measured 22 cycles when the
+next job is a histogram and 29 when it is spectral, and
+``make test-index-throughput-small`` measured 13 and 20, both on commit
+``d151b91``. The tables are:
 
 * multiples of B, ``i * B`` for i = 0 to ``LANES``, one addition a cycle;
 * the boundary pattern, a bit at every multiple of the tile width below
@@ -134,9 +136,10 @@ carry bin 0, weight 0 and no side bit. A side lane carries weight +1 and bin
 0. Marker beats have every lane off, and their ``upd_read_error`` is the
 group's.
 
-Synthesis of the large build at the slow corner met the 2.604 ns clock with
-about 1.1 ns of slack. The worst path runs from ``grp_column`` through the
-spectral group phase update.
+Synthesis of the unit alone in the large build met the 2.604 ns clock at the
+slow corner with 1,139 ps of slack (``make synth SYNTH_UNITS=csw_index
+SYNTH_BUILDS=large`` on commit ``d151b91``). The worst path runs from
+``grp_column`` through the spectral group phase update.
 
 Verification
 ------------
