@@ -1,17 +1,17 @@
 [tasks]
-value
+prove
 reach
 
 [options]
-value: mode bmc
-value: depth 19
+prove: mode prove
+prove: depth 4
 reach: mode cover
-reach: depth 20
+reach: depth 28
 multiclock off
 timeout 300
 
 [engines]
-value: abc bmc3
+prove: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]

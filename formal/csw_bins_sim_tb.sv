@@ -11,7 +11,10 @@ module tb;
   localparam BANKS = 2;
   localparam BANK_ADDR_WIDTH = $clog2(SHARED_BINS / BANKS);
   localparam BIN_INDEX_WIDTH = $clog2(SHARED_BINS);
-  localparam MERGE_WIDTH = `CSW_PRIV_WIDTH + 2 * $clog2(LANES);
+  localparam PRIV_WIDTH = 2;
+  localparam BIN_WIDTH = 6;
+  localparam MERGE_WIDTH = PRIV_WIDTH + 2 * $clog2(LANES);
+  localparam WIDE_MERGE_WIDTH = `CSW_PRIV_WIDTH + 2 * $clog2(LANES);
   localparam READS = SHARED_BINS + 2;
   localparam WATCHDOG_CYCLES = CYCLES + 1000;
 
@@ -26,6 +29,8 @@ module tb;
   logic [                      1:0] side_valid;
   logic                             side_set;
   logic [        2*MERGE_WIDTH-1:0] side_weight;
+  logic [BANKS*WIDE_MERGE_WIDTH-1:0] wide_bank_weight;
+  logic [   2*WIDE_MERGE_WIDTH-1:0] wide_side_weight;
   logic                             set_release;
   logic                             set_release_id;
   logic                             rd_valid;
@@ -35,13 +40,15 @@ module tb;
 
   always #1 clk = !clk;
 
-  // A wider reference holds the sums of a long run.
+  // The narrow harness of the proofs, where bins clamp often, and one at the widths of
+  // both builds on the same control inputs with full-scale weights.
   csw_bins_formal #(
       .LANES(LANES),
       .AXI_DATA_WIDTH(AXI_DATA_WIDTH),
       .SHARED_BINS(SHARED_BINS),
       .BANKS(BANKS),
-      .REFERENCE_WIDTH(24)
+      .PRIV_WIDTH(PRIV_WIDTH),
+      .BIN_WIDTH(BIN_WIDTH)
   ) u_harness (
       .clk(clk),
       .rst_n(rst_n),
@@ -62,6 +69,33 @@ module tb;
       .rd_bin(rd_bin)
   );
 
+  csw_bins_formal #(
+      .LANES(LANES),
+      .AXI_DATA_WIDTH(AXI_DATA_WIDTH),
+      .SHARED_BINS(SHARED_BINS),
+      .BANKS(BANKS),
+      .PRIV_WIDTH(`CSW_PRIV_WIDTH),
+      .BIN_WIDTH(`CSW_BIN_WIDTH)
+  ) u_wide (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bank_valid(bank_valid),
+      .bank_marker(bank_marker),
+      .bank_read_error(bank_read_error),
+      .bank_set(bank_set),
+      .bank_addr(bank_addr),
+      .bank_weight(wide_bank_weight),
+      .side_valid(side_valid),
+      .side_set(side_set),
+      .side_weight(wide_side_weight),
+      .set_release(set_release),
+      .set_release_id(set_release_id),
+      .rd_valid(rd_valid),
+      .rd_set(rd_set),
+      .rd_side(rd_side),
+      .rd_bin(rd_bin)
+  );
+
   // JOB AND READOUT STATE
   logic             accumulate_set;
   int               accumulate_left;
@@ -74,13 +108,34 @@ module tb;
   int               entry_percent;
   int               reads_done;
 
-  function automatic logic [MERGE_WIDTH-1:0] small_weight();
-    small_weight = MERGE_WIDTH'($signed($urandom_range(2)) - 1);
+  // WEIGHTS
+  // A job leans up, down or neither, so that bins reach both clamps and come back.
+  int lean;
+
+  function automatic logic [MERGE_WIDTH-1:0] narrow_weight();
+    int value;
+    value = $urandom_range(15) - 8;
+    if (lean > 0 && $urandom_range(1) == 0) begin
+      value = $urandom_range(7);
+    end else if (lean < 0 && $urandom_range(1) == 0) begin
+      value = -$urandom_range(8);
+    end
+    narrow_weight = MERGE_WIDTH'(value);
+  endfunction
+
+  function automatic logic [WIDE_MERGE_WIDTH-1:0] wide_weight();
+    case ($urandom_range(3))
+      0: wide_weight = WIDE_MERGE_WIDTH'($signed($urandom_range(2)) - 1);
+      1: wide_weight = {1'b0, {(WIDE_MERGE_WIDTH - 1) {1'b1}}};
+      2: wide_weight = {1'b1, {(WIDE_MERGE_WIDTH - 1) {1'b0}}};
+      default: wide_weight = WIDE_MERGE_WIDTH'($urandom);
+    endcase
   endfunction
 
   task automatic restart();
     accumulate_set = 1'b0;
     accumulate_left = $urandom_range(5, 60);
+    lean = 0;
     marked = '0;
     open_set = 2'b11;
     reading = 1'b0;
@@ -99,10 +154,12 @@ module tb;
       bank_read_error[bank] = ($urandom_range(9) == 0);
       bank_set[bank] = accumulate_set;
       bank_addr[bank*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH] = BANK_ADDR_WIDTH'($urandom);
-      bank_weight[bank*MERGE_WIDTH+:MERGE_WIDTH] = small_weight();
+      bank_weight[bank*MERGE_WIDTH+:MERGE_WIDTH] = narrow_weight();
+      wide_bank_weight[bank*WIDE_MERGE_WIDTH+:WIDE_MERGE_WIDTH] = wide_weight();
     end
     side_set = accumulate_set;
-    side_weight = {small_weight(), small_weight()};
+    side_weight = {narrow_weight(), narrow_weight()};
+    wide_side_weight = {wide_weight(), wide_weight()};
     rd_set = read_set;
     rd_side = 1'b0;
     rd_bin = '0;
@@ -129,6 +186,7 @@ module tb;
         read_set = accumulate_set;
         accumulate_set = !accumulate_set;
         accumulate_left = $urandom_range(5, 60);
+        lean = $urandom_range(2) - 1;
         marked = '0;
       end
     end
@@ -154,6 +212,17 @@ module tb;
     end
   endtask
 
+  // reads that return a clamp limit
+  int clamped_reads = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_harness.rd_data_valid &&
+        (u_harness.rd_data[BIN_WIDTH-1:0] == {1'b0, {(BIN_WIDTH - 1) {1'b1}}} ||
+         u_harness.rd_data[BIN_WIDTH-1:0] == {1'b1, {(BIN_WIDTH - 1) {1'b0}}})) begin
+      clamped_reads <= clamped_reads + 1;
+    end
+  end
+
   int cycle;
 
   initial begin
@@ -175,11 +244,12 @@ module tb;
       drive();
     end
     @(negedge clk);
-    if (u_harness.failures == 0 && reads_done > 100) begin
-      $display("%0d reads", reads_done);
+    if (u_harness.failures == 0 && u_wide.failures == 0 && reads_done > 100 && clamped_reads > 10) begin
+      $display("%0d reads, %0d of clamped bins", reads_done, clamped_reads);
       $display("CSW_TEST_RESULT PASS");
     end else begin
-      $error("%0d property failures, %0d reads", u_harness.failures, reads_done);
+      $error("%0d and %0d property failures, %0d reads, %0d of clamped bins", u_harness.failures,
+             u_wide.failures, reads_done, clamped_reads);
       $display("CSW_TEST_RESULT FAIL");
     end
     $finish;

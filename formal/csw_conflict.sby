@@ -29,24 +29,24 @@ multiclock off
 timeout 300
 
 [engines]
-order: smtbmc yices
-skid: smtbmc yices
-b: smtbmc yices
-c: smtbmc yices
-side: smtbmc yices
-ledger: smtbmc yices
-queues: smtbmc yices
+order: smtbmc bitwuzla
+skid: smtbmc bitwuzla
+b: smtbmc bitwuzla
+c: smtbmc bitwuzla
+side: smtbmc bitwuzla
+ledger: smtbmc bitwuzla
+queues: smtbmc bitwuzla
 account: abc bmc3
 
 [script]
-order: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=0
-skid: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=1 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
-b: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=2 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
-c: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=4 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
-side: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=8 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
-ledger: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=16 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
-queues: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=32 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
-account: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ORDER=0 -G SMALL_WEIGHTS=1 -G ACCOUNT_WIDTH=4
+order: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=0 -G PRIV_WIDTH=2
+skid: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=1 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
+b: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=2 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
+c: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=4 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
+side: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=8 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
+ledger: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=16 -G ASSUME_ORDER=1 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
+queues: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=32 -G ASSUME_ORDER=1 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
+account: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ORDER=0 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
 prep -top csw_conflict_formal
 memory_map
 opt -fast

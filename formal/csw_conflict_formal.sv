@@ -5,12 +5,17 @@ module csw_conflict_formal #(
     parameter LANES = 2,
     parameter SHARED_BINS = 8,
     parameter BANKS = 2,
+    parameter PRIV_WIDTH = `CSW_PRIV_WIDTH,
     parameter ACCOUNT_WIDTH = 26,
     parameter JOB_WIDTH = 3,
     parameter SMALL_WEIGHTS = 0,
     // bits 0 to 3 skid, B, C and side accounts, 4 ledger, 5 bank queues, 6 total
     parameter CHECK_ACCOUNT = 127,
-    parameter CHECK_ORDER = 1
+    parameter CHECK_ORDER = 1,
+    // assume the order group and the supporting invariants, proved unbounded on their own
+    parameter ASSUME_ORDER = 0,
+    // accounts to assume, in the bits of CHECK_ACCOUNT, each proved unbounded on its own
+    parameter ASSUME_ACCOUNT = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,7 +27,7 @@ module csw_conflict_formal #(
     input wire [                    LANES-1:0] acc_lane_valid,
     input wire [                  2*LANES-1:0] acc_side,
     input wire [LANES*$clog2(SHARED_BINS)-1:0] acc_bin,
-    input wire [LANES*(`CSW_PRIV_WIDTH+$clog2(LANES))-1:0] acc_weight,
+    input wire [LANES*(PRIV_WIDTH+$clog2(LANES))-1:0] acc_weight,
     input wire [                    BANKS-1:0] bank_ready,
     input wire                                 watch_set,
     input wire [                          3:0] watch_account
@@ -31,7 +36,7 @@ module csw_conflict_formal #(
   localparam BIN_INDEX_WIDTH = $clog2(SHARED_BINS);
   localparam BANK_INDEX_WIDTH = $clog2(BANKS);
   localparam BANK_ADDR_WIDTH = $clog2(SHARED_BINS / BANKS);
-  localparam UPDATE_WIDTH = `CSW_PRIV_WIDTH + $clog2(LANES);
+  localparam UPDATE_WIDTH = PRIV_WIDTH + $clog2(LANES);
   localparam MERGE_WIDTH = UPDATE_WIDTH + $clog2(LANES);
   localparam INPUT_WIDTH = 2 + 3 * LANES + LANES * BIN_INDEX_WIDTH + LANES * UPDATE_WIDTH;
   localparam ENTRY_WIDTH = 3 + BANK_ADDR_WIDTH + MERGE_WIDTH;
@@ -56,7 +61,8 @@ module csw_conflict_formal #(
   csw_conflict #(
       .LANES(LANES),
       .SHARED_BINS(SHARED_BINS),
-      .BANKS(BANKS)
+      .BANKS(BANKS),
+      .PRIV_WIDTH(PRIV_WIDTH)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -638,8 +644,16 @@ module csw_conflict_formal #(
     end
   end
 
-  assert_stages : assert property (@(posedge clk) !checking || stages_consistent) `CSW_FORMAL_FAIL;
-  assert_queues : assert property (@(posedge clk) !checking || queues_consistent) `CSW_FORMAL_FAIL;
+  generate
+    if (ASSUME_ORDER == 2) begin : g_support_open
+    end else if (ASSUME_ORDER == 0) begin : g_support
+      assert_stages : assert property (@(posedge clk) !checking || stages_consistent) `CSW_FORMAL_FAIL;
+      assert_queues : assert property (@(posedge clk) !checking || queues_consistent) `CSW_FORMAL_FAIL;
+    end else begin : g_support_assumed
+      assume_stages : assume property (@(posedge clk) !checking || stages_consistent) `CSW_FORMAL_FAIL;
+      assume_queues : assume property (@(posedge clk) !checking || queues_consistent) `CSW_FORMAL_FAIL;
+    end
+  endgenerate
 
   // CONSERVATION
   generate
@@ -666,6 +680,33 @@ module csw_conflict_formal #(
     end
     if (CHECK_ACCOUNT[6]) begin : g_total
       assert_conserved : assert property (@(posedge clk) !checking || balance_reg == held) `CSW_FORMAL_FAIL;
+    end
+  endgenerate
+
+  reg [BANKS-1:0] queue_accounts_hold;
+  integer account_bank;
+
+  always @(*) begin
+    for (account_bank = 0; account_bank < BANKS; account_bank = account_bank + 1) begin
+      queue_accounts_hold[account_bank] = (queue_balance_reg[account_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] ==
+                                           held_bank[account_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH]);
+    end
+  end
+
+  wire [6:0] accounts_hold = {
+    balance_reg == held,
+    &queue_accounts_hold,
+    balance_reg == ledger,
+    side_balance_reg == held_side,
+    c_balance_reg == held_c,
+    b_balance_reg == held_b,
+    skid_balance_reg == held_skid
+  };
+
+  generate
+    if (ASSUME_ACCOUNT != 0) begin : g_accounts_assumed
+      assume_accounts : assume property (@(posedge clk) !checking ||
+          (accounts_hold & ASSUME_ACCOUNT) == ASSUME_ACCOUNT) `CSW_FORMAL_FAIL;
     end
   endgenerate
 
@@ -700,7 +741,13 @@ module csw_conflict_formal #(
   end
 
   generate
-    if (CHECK_ORDER != 0) begin : g_order
+    if (ASSUME_ORDER == 2) begin : g_jobs_assumed
+      assume_jobs_in_flight : assume property (@(posedge clk) !checking || input_job == jobs_in_reg) `CSW_FORMAL_FAIL;
+    end else if (ASSUME_ORDER != 0) begin : g_order_assumed
+      assume_markers_aligned : assume property (@(posedge clk) !checking || markers_aligned) `CSW_FORMAL_FAIL;
+      assume_set_order : assume property (@(posedge clk) !checking || sets_ordered) `CSW_FORMAL_FAIL;
+      assume_jobs_in_flight : assume property (@(posedge clk) !checking || input_job == jobs_in_reg) `CSW_FORMAL_FAIL;
+    end else if (CHECK_ORDER != 0) begin : g_order
       assert_markers_aligned : assert property (@(posedge clk) !checking || markers_aligned) `CSW_FORMAL_FAIL;
       assert_set_order : assert property (@(posedge clk) !checking || sets_ordered) `CSW_FORMAL_FAIL;
       assert_jobs_in_flight : assert property (@(posedge clk) !checking || input_job == jobs_in_reg) `CSW_FORMAL_FAIL;

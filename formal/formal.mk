@@ -5,7 +5,7 @@ FORMAL_DIR = $(BUILD)/formal
 FORMAL_RUNS_PRIVATE := csw_private.job
 FORMAL_RUNS_CONFLICT := csw_conflict.order csw_conflict.skid csw_conflict.b csw_conflict.c \
   csw_conflict.side csw_conflict.account
-FORMAL_RUNS_BINS := csw_bins.value csw_bins.reach
+FORMAL_RUNS_BINS := csw_bins.prove csw_bins.reach
 FORMAL_RUNS := $(FORMAL_RUNS_PRIVATE) $(FORMAL_RUNS_CONFLICT) $(FORMAL_RUNS_BINS)
 # Outside the target: runs that did not finish within their time-out.
 FORMAL_EXTRA_RUNS := csw_private.held csw_conflict.ledger csw_conflict.queues
