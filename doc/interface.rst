@@ -370,8 +370,8 @@ Performance
 -----------
 
 Throughput is pixels over the cycles from the first to the last pixel beat
-accepted, both counted, for 256x256 12-bit pixels on bus-aligned rows with a 120-cycle read
-latency and registers at reset values.
+accepted, both counted, for 256x256 12-bit pixels on bus-aligned rows with a
+120-cycle read latency and registers at reset values.
 
 ==========================================  ===========  ===========
 Job                                         Large build  Small build
@@ -381,8 +381,8 @@ flat frame, private path                    15.5         3.8
 random pixels into 4,096 (1,024) bins       10           2.5
 ==========================================  ===========  ===========
 
-A row whose first byte is not bus-aligned needs one more beat than an aligned
-row of the same length. A spectral job issues each group of ``LANES`` pixels
+A row whose first byte is not bus-aligned can take one beat more than an
+aligned row of the same length, and never more than one. A spectral job issues each group of ``LANES`` pixels
 once per pair, so it takes ``P`` cycles a group.
 
 Completion is counted from the last pixel beat accepted to the rise of
