@@ -136,7 +136,6 @@ module tb;
   longint error_time[MAX_JOBS];
   longint last_beat_time[MAX_JOBS];
   int beats_sent[MAX_JOBS];
-  int beats_issued[MAX_JOBS];
   longint cycle = 0;
   int errors = 0;
   int markers_seen = 0;
@@ -408,7 +407,6 @@ module tb;
       error_time[j] = -1;
       last_beat_time[j] = -1;
       beats_sent[j] = 0;
-      beats_issued[j] = 0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -452,7 +450,6 @@ module tb;
   longint ar_rise_time = 0;
   bit ar_waiting = 1'b0;
   int beat_in_burst = 0;
-  int r_job = 0;
   bit [39:0] r_addr;
 
   always @(posedge clk) begin
@@ -520,7 +517,6 @@ module tb;
           ar_job = j;
           ar_index[j]++;
           ar_present[j].push_back(ar_rise_time);
-          beats_issued[j] += int'(m_axi_arlen) + 1;
           p.job = j;
           p.addr = m_axi_araddr;
           p.len = int'(m_axi_arlen);

@@ -541,8 +541,6 @@ module tb;
 
       // set release: every bin read and cleared, in job order
       if (set_release) begin
-        csw_out_job job;
-        job = jobs[release_order];
         if (set_release_id != release_order % 2) fail("set release out of order");
         if (!set_drained[set_release_id]) fail("release of a set that has not drained");
         for (int bin = 0; bin < SHARED_BINS; bin++) begin
