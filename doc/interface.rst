@@ -98,7 +98,10 @@ bit is set. Reserved bits read 0 and ignore writes. Reads and
 writes of addresses not listed below complete with SLVERR, read data 0, and
 no effect. Writes to read-only registers are ignored and answer OKAY. The
 slave handles one read and one write at a time. A write's address and data
-may arrive in either order, and its response follows both.
+may arrive in either order, and its response follows both. A write takes
+effect at the clock edge at which its ``bvalid`` rises. A read returns the
+registers as they are just after the clock edge that completes its AR
+handshake.
 
 =========  ==================  ======  =====================================================
 Offset     Name                Access  Fields
@@ -347,6 +350,9 @@ push and dispatch in one cycle                         both take effect, unless 
                                                        descriptors, in which case the push is dropped
 pop and retirement in one cycle                        both take effect; a pop acts only on a record
                                                        that was visible before that cycle
+read and write of one register                         the read sees the write only if the write's
+                                                       ``bvalid`` rose at or before the edge that
+                                                       completed the read's AR handshake
 =====================================================  ==================================================
 
 Reset
