@@ -5,7 +5,7 @@ The block is a chain of seven units on one clock. Work moves forward over
 valid/ready streams in job order, and a job's end travels as a marker behind
 its last data, so no unit needs a global drain signal. The externally visible
 behaviour is in the interface specification. This note fixes the streams and
-signals between units, which every unit owner codes against.
+signals between the units.
 
 .. code-block:: text
 
