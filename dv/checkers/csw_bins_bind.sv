@@ -2,7 +2,8 @@ bind csw_bins csw_bins_checker #(
     .LANES(LANES),
     .AXI_DATA_WIDTH(AXI_DATA_WIDTH),
     .SHARED_BINS(SHARED_BINS),
-    .BANKS(BANKS)
+    .BANKS(BANKS),
+    .PRIV_WIDTH(PRIV_WIDTH)
 ) u_csw_bins_checker (
     .clk(clk),
     .rst_n(rst_n),

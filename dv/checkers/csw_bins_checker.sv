@@ -5,7 +5,8 @@ module csw_bins_checker #(
     parameter LANES = 16,
     parameter AXI_DATA_WIDTH = 256,
     parameter SHARED_BINS = 4096,
-    parameter BANKS = 16
+    parameter BANKS = 16,
+    parameter PRIV_WIDTH = `CSW_PRIV_WIDTH
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,7 +17,7 @@ module csw_bins_checker #(
     input wire [BANKS-1:0] bank_read_error,
     input wire [BANKS-1:0] bank_set,
     input wire [BANKS*$clog2(SHARED_BINS/BANKS)-1:0] bank_addr,
-    input wire [BANKS*(`CSW_PRIV_WIDTH+2*$clog2(LANES))-1:0] bank_weight,
+    input wire [BANKS*(PRIV_WIDTH+2*$clog2(LANES))-1:0] bank_weight,
     input wire [1:0] side_valid,
     input wire side_set,
     input wire [1:0] set_drained,
@@ -32,7 +33,7 @@ module csw_bins_checker #(
 );
 
   localparam BANK_ADDR_WIDTH = $clog2(SHARED_BINS / BANKS);
-  localparam MERGE_WIDTH = `CSW_PRIV_WIDTH + 2 * $clog2(LANES);
+  localparam MERGE_WIDTH = PRIV_WIDTH + 2 * $clog2(LANES);
   localparam WORDS_PER_BEAT = AXI_DATA_WIDTH / `CSW_WORD_WIDTH;
 
   // INIT

@@ -1,7 +1,8 @@
 bind csw_conflict csw_conflict_checker #(
     .LANES(LANES),
     .SHARED_BINS(SHARED_BINS),
-    .BANKS(BANKS)
+    .BANKS(BANKS),
+    .PRIV_WIDTH(PRIV_WIDTH)
 ) u_conflict_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -5,9 +5,10 @@ module csw_conflict_checker #(
     parameter LANES = 16,
     parameter SHARED_BINS = 4096,
     parameter BANKS = 16,
+    parameter PRIV_WIDTH = `CSW_PRIV_WIDTH,
     parameter BIN_INDEX_WIDTH = $clog2(SHARED_BINS),
     parameter BANK_ADDR_WIDTH = $clog2(SHARED_BINS / BANKS),
-    parameter UPDATE_WIDTH = `CSW_PRIV_WIDTH + $clog2(LANES),
+    parameter UPDATE_WIDTH = PRIV_WIDTH + $clog2(LANES),
     parameter MERGE_WIDTH = UPDATE_WIDTH + $clog2(LANES),
     parameter QUEUE_DEPTH = 8,
     parameter FREE_WIDTH = 4
