@@ -44,8 +44,8 @@ skid: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflic
 b: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=2 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
 c: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=4 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
 side: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=8 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
-ledger: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=16 -G ASSUME_ORDER=1 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
-queues: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=32 -G ASSUME_ORDER=1 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
+ledger: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=16 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
+queues: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=32 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
 account: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ORDER=0 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
 prep -top csw_conflict_formal
 memory_map

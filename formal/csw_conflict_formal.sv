@@ -8,14 +8,9 @@ module csw_conflict_formal #(
     parameter PRIV_WIDTH = `CSW_PRIV_WIDTH,
     parameter ACCOUNT_WIDTH = 26,
     parameter JOB_WIDTH = 3,
-    parameter SMALL_WEIGHTS = 0,
     // bits 0 to 3 skid, B, C and side accounts, 4 ledger, 5 bank queues, 6 total
     parameter CHECK_ACCOUNT = 127,
-    parameter CHECK_ORDER = 1,
-    // assume the order group and the supporting invariants, proved unbounded on their own
-    parameter ASSUME_ORDER = 0,
-    // accounts to assume, in the bits of CHECK_ACCOUNT, each proved unbounded on its own
-    parameter ASSUME_ACCOUNT = 0
+    parameter CHECK_ORDER = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -119,20 +114,13 @@ module csw_conflict_formal #(
 
   // INPUT RULES
   // A lane carries at most one side bit. The watched job and account are fixed for the run.
-  // With SMALL_WEIGHTS the weights are held to -1, 0 and +1.
   reg lanes_legal;
-  reg [UPDATE_WIDTH-1:0] rule_weight;
   integer rule_lane;
 
   always @(*) begin
     lanes_legal = 1'b1;
     for (rule_lane = 0; rule_lane < LANES; rule_lane = rule_lane + 1) begin
-      rule_weight = acc_weight[rule_lane*UPDATE_WIDTH+:UPDATE_WIDTH];
       if (acc_side[2*rule_lane+:2] == 2'b11) begin
-        lanes_legal = 1'b0;
-      end
-      if (SMALL_WEIGHTS != 0 && rule_weight != {UPDATE_WIDTH{1'b0}} &&
-          rule_weight != {{(UPDATE_WIDTH - 1) {1'b0}}, 1'b1} && rule_weight != {UPDATE_WIDTH{1'b1}}) begin
         lanes_legal = 1'b0;
       end
     end
@@ -644,16 +632,8 @@ module csw_conflict_formal #(
     end
   end
 
-  generate
-    if (ASSUME_ORDER == 2) begin : g_support_open
-    end else if (ASSUME_ORDER == 0) begin : g_support
-      assert_stages : assert property (@(posedge clk) !checking || stages_consistent) `CSW_FORMAL_FAIL;
-      assert_queues : assert property (@(posedge clk) !checking || queues_consistent) `CSW_FORMAL_FAIL;
-    end else begin : g_support_assumed
-      assume_stages : assume property (@(posedge clk) !checking || stages_consistent) `CSW_FORMAL_FAIL;
-      assume_queues : assume property (@(posedge clk) !checking || queues_consistent) `CSW_FORMAL_FAIL;
-    end
-  endgenerate
+  assert_stages : assert property (@(posedge clk) !checking || stages_consistent) `CSW_FORMAL_FAIL;
+  assert_queues : assert property (@(posedge clk) !checking || queues_consistent) `CSW_FORMAL_FAIL;
 
   // CONSERVATION
   generate
@@ -680,33 +660,6 @@ module csw_conflict_formal #(
     end
     if (CHECK_ACCOUNT[6]) begin : g_total
       assert_conserved : assert property (@(posedge clk) !checking || balance_reg == held) `CSW_FORMAL_FAIL;
-    end
-  endgenerate
-
-  reg [BANKS-1:0] queue_accounts_hold;
-  integer account_bank;
-
-  always @(*) begin
-    for (account_bank = 0; account_bank < BANKS; account_bank = account_bank + 1) begin
-      queue_accounts_hold[account_bank] = (queue_balance_reg[account_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH] ==
-                                           held_bank[account_bank*ACCOUNT_WIDTH+:ACCOUNT_WIDTH]);
-    end
-  end
-
-  wire [6:0] accounts_hold = {
-    balance_reg == held,
-    &queue_accounts_hold,
-    balance_reg == ledger,
-    side_balance_reg == held_side,
-    c_balance_reg == held_c,
-    b_balance_reg == held_b,
-    skid_balance_reg == held_skid
-  };
-
-  generate
-    if (ASSUME_ACCOUNT != 0) begin : g_accounts_assumed
-      assume_accounts : assume property (@(posedge clk) !checking ||
-          (accounts_hold & ASSUME_ACCOUNT) == ASSUME_ACCOUNT) `CSW_FORMAL_FAIL;
     end
   endgenerate
 
@@ -741,13 +694,7 @@ module csw_conflict_formal #(
   end
 
   generate
-    if (ASSUME_ORDER == 2) begin : g_jobs_assumed
-      assume_jobs_in_flight : assume property (@(posedge clk) !checking || input_job == jobs_in_reg) `CSW_FORMAL_FAIL;
-    end else if (ASSUME_ORDER != 0) begin : g_order_assumed
-      assume_markers_aligned : assume property (@(posedge clk) !checking || markers_aligned) `CSW_FORMAL_FAIL;
-      assume_set_order : assume property (@(posedge clk) !checking || sets_ordered) `CSW_FORMAL_FAIL;
-      assume_jobs_in_flight : assume property (@(posedge clk) !checking || input_job == jobs_in_reg) `CSW_FORMAL_FAIL;
-    end else if (CHECK_ORDER != 0) begin : g_order
+    if (CHECK_ORDER != 0) begin : g_order
       assert_markers_aligned : assert property (@(posedge clk) !checking || markers_aligned) `CSW_FORMAL_FAIL;
       assert_set_order : assert property (@(posedge clk) !checking || sets_ordered) `CSW_FORMAL_FAIL;
       assert_jobs_in_flight : assert property (@(posedge clk) !checking || input_job == jobs_in_reg) `CSW_FORMAL_FAIL;

@@ -12,6 +12,8 @@ module tb;
   localparam UPDATE_WIDTH = `CSW_PRIV_WIDTH + $clog2(LANES);
   localparam ACCOUNTS = SHARED_BINS + 2;
   localparam WATCHES = 2 * ACCOUNTS;
+  localparam NARROW_PRIV_WIDTH = 2;
+  localparam NARROW_WIDTH = NARROW_PRIV_WIDTH + $clog2(LANES);
   localparam WATCHDOG_CYCLES = CYCLES + 1000;
 
   logic                             clk = 1'b0;
@@ -23,8 +25,9 @@ module tb;
   logic [              2*LANES-1:0] acc_side;
   logic [LANES*BIN_INDEX_WIDTH-1:0] acc_bin;
   logic [   LANES*UPDATE_WIDTH-1:0] acc_weight;
+  logic [   LANES*NARROW_WIDTH-1:0] narrow_weight;
   logic [                BANKS-1:0] bank_ready;
-  int                               failures[WATCHES];
+  int                               failures[2*WATCHES];
 
   always #1 clk = !clk;
 
@@ -53,6 +56,31 @@ module tb;
 
       assign failures[watch] = u_harness.failures;
     end
+
+    // the same at the narrow widths of the proofs
+    for (watch = 0; watch < WATCHES; watch = watch + 1) begin : g_narrow
+      csw_conflict_formal #(
+          .LANES(LANES),
+          .SHARED_BINS(SHARED_BINS),
+          .BANKS(BANKS),
+          .PRIV_WIDTH(NARROW_PRIV_WIDTH)
+      ) u_harness (
+          .clk(clk),
+          .rst_n(rst_n),
+          .acc_valid(acc_valid),
+          .acc_marker(acc_marker),
+          .acc_read_error(acc_read_error),
+          .acc_lane_valid(acc_lane_valid),
+          .acc_side(acc_side),
+          .acc_bin(acc_bin),
+          .acc_weight(narrow_weight),
+          .bank_ready(bank_ready),
+          .watch_set(watch / ACCOUNTS),
+          .watch_account(4'(watch % ACCOUNTS))
+      );
+
+      assign failures[WATCHES+watch] = u_harness.failures;
+    end
   endgenerate
 
   // STIMULUS
@@ -79,12 +107,14 @@ module tb;
       endcase
       acc_bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] = BIN_INDEX_WIDTH'($urandom_range(SHARED_BINS - 1));
       acc_weight[lane*UPDATE_WIDTH+:UPDATE_WIDTH] = random_weight();
+      narrow_weight[lane*NARROW_WIDTH+:NARROW_WIDTH] = NARROW_WIDTH'($urandom);
     end
     // equal weights of opposite sign on one bin cancel
     if ($urandom_range(9) == 0) begin
       acc_bin[BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] = acc_bin[0+:BIN_INDEX_WIDTH];
       acc_side[2+:2] = acc_side[0+:2];
       acc_weight[UPDATE_WIDTH+:UPDATE_WIDTH] = -acc_weight[0+:UPDATE_WIDTH];
+      narrow_weight[NARROW_WIDTH+:NARROW_WIDTH] = -narrow_weight[0+:NARROW_WIDTH];
     end
     for (lane = 0; lane < BANKS; lane++) begin
       bank_ready[lane] = ($urandom_range(99) < ready_percent);
