@@ -16,6 +16,8 @@ Harness                                Unit and size
                                        bins
 ``formal/csw_bins_formal.sv``          csw_bins, 2 lanes, 2 banks, 8 shared bins,
                                        64-bit data bus
+``formal/csw_fetch_formal.sv``         csw_fetch, 2 lanes, 64-bit data bus, up to
+                                       4 bursts in memory
 =====================================  ==========================================
 
 ``make formal`` runs every task listed in ``formal/formal.mk``, in parallel.
@@ -306,13 +308,94 @@ What is left out
   combination of accumulation into one set with readout of the other over
   more than one job are not reached within the depth.
 
+Fetch order after a read error
+------------------------------
+
+The fetch harness (``formal/csw_fetch_formal.sv``) runs csw_fetch at two
+lanes and a 64-bit data bus against a memory model. Each job reads from its
+own 1 KiB region, whose number is the job's place in the dispatch order modulo
+8, so address bits 12:10 of a burst give its job. The memory answers bursts in
+issue order, with free gaps between beats and a free OKAY or SLVERR response
+per beat, and holds a beat with its response until it is taken. Every byte of
+a beat carries the burst's job in bits 2:0 and the error bit in bit 3. The
+memory queues up to four bursts and holds ``arready`` low while it is full.
+
+Properties
+~~~~~~~~~~
+
+================================  ==================================================  ======
+Property                          Meaning                                             Task
+================================  ==================================================  ======
+``assert_beat_job``               a beat taken, kept or dropped, belongs to the job   walk
+                                  of the data walker
+``assert_job_closed``             while the data walker is idle, no beat of its last  walk
+                                  job is left in memory
+``assert_issue_after_error``      a burst loaded after the cycle of an error beat     issue
+                                  waits until the failed job's beats have all
+                                  arrived, and a failed job loads no further burst
+``assert_group_job``              every valid lane of a group holds a pixel of the    groups
+                                  job whose marker comes next, from a beat without
+                                  an error
+``assert_marker_error``           the marker flags a read error exactly when its job  groups
+                                  took an error beat
+``assert_issue_strict``           no burst is shown after an error beat while the     strict
+                                  failed job has beats to come, unless it was shown
+                                  before (the rule of the interface)
+================================  ==================================================  ======
+
+Input rules
+~~~~~~~~~~~
+
+* Reset is asserted in the first cycle and may return in any later cycle.
+* A job is pushed only while ``job_ready`` is high. A job that is not empty
+  has 1 to 15 pixels a row, 1 to 3 rows, a base 0 to 63 bytes into its region
+  and a stride of 0 to 127 bytes, in any format.
+* ``arready``, the gaps between beats, every response and ``grp_ready`` are
+  free.
+
+Results
+~~~~~~~
+
+=======  ================  =====  ===========  ===========================
+Task     Engine            Depth  Run time     Result
+=======  ================  =====  ===========  ===========================
+walk     smtbmc bitwuzla   16     about 95 s   pass (bounded)
+issue    smtbmc bitwuzla   16     about 45 s   pass (bounded)
+groups   smtbmc bitwuzla   16     about 45 s   pass (bounded)
+strict   abc bmc3          12     about 10 s   fails at step 7
+reach    smtbmc yices      22     about 6 s    reached
+=======  ================  =====  ===========  ===========================
+
+The reach task shows a drain by walk and a drain by count at step 8, a marker
+with a read error at step 9, and the next job's first beat taken after a
+drain by walk at step 11 and after a drain by count at step 15. Depth 16
+covers all of them. No property is proved unbounded. With abc bmc3 the walk
+task reached only depth 15 within five minutes, and abc pdr on all the
+properties had reached frame 10 after four minutes. An unbounded proof needs
+an invariant tying the address walker's remaining beats to the data walker's
+count, which was not written.
+
+A planted bug in a copy of ``rtl/csw_fetch.v``, a drain by count that ends at
+once, made the walk task fail at step 9 and the simulation below fail on
+every property but the strict one.
+
+The strict task fails, so it runs only with ``make formal-extra``. The unit
+can load a burst in the cycle in which it takes an error beat, and that burst
+is shown on the address channel one cycle later, while the failed job still
+has beats to come. In the counterexample a single job (12-bit pixels, 5 pixels
+by 3 rows, base offset 7, so two beats a row) takes SLVERR on its first beat.
+The address walker, still on the job, loads the burst of row 1 in that cycle.
+The interface allows no further read of the failed job. The burst is counted
+as outstanding and its beats are dropped, so no beat is given to the wrong
+job, and the walk and groups tasks hold.
+
 Simulation of the harnesses
 ---------------------------
 
 Each harness also runs in the simulator on random legal inputs for 20,000
 cycles, with the same properties (``make formal-sim``, and the tests
-``formal-sim-private``, ``formal-sim-conflict`` and ``formal-sim-bins`` in
-``make test``). A
+``formal-sim-private``, ``formal-sim-conflict``, ``formal-sim-bins`` and
+``formal-sim-fetch`` in ``make test``). A
 property that fails is counted in the harness, and the testbench reports FAIL
 when the count is not zero.
 
@@ -326,8 +409,14 @@ when the count is not zero.
   random times per bank, reads every bin and side bin of each drained set
   (sometimes a bin twice) while the other set accumulates, then releases it,
   with a reset half way. Its reference values are 24 bits wide.
+* ``formal/csw_fetch_sim_tb.sv`` runs 100,000 cycles with a memory queue of
+  eight bursts, read errors on up to 6% of beats, and ``arready``, ``rvalid``
+  and ``grp_ready`` from 10% to 100%, with a reset half way. It requires at
+  least 2,000 markers, 100 of them with a read error, and 500 beats dropped by
+  walk and 10 by count. The strict rule is checked as well, but its failures
+  are only counted and printed.
 
-All three pass. The first simulation run found that ``assert_marker_order`` in
+All four pass. The first simulation run found that ``assert_marker_order`` in
 the private harness compared a 5-bit difference at 32 bits, so it failed once
 the marker counters wrapped. The difference is now taken at 5 bits. Removing
 the side output register from the conflict account made ``assert_conserved``
@@ -336,3 +425,8 @@ of the stage C holding made ``assert_c_account`` and ``assert_conserved``
 fail within the first 50 cycles, and a reference that is not cleared
 by a read made ``assert_read_value`` fail, so both checks are seen to bite in
 simulation.
+
+On seed 21 the fetch test took 4,918 markers, 652 of them with a read error,
+and dropped 1,986 beats by walk and 17 by count. It counted 61 failures of the
+strict rule, which is the known gap described above. The planted fetch bug
+made it fail within the first 10,000 cycles.
