@@ -16,6 +16,9 @@ Harness                                Unit and size
                                        bins
 ``formal/csw_bins_formal.sv``          csw_bins, 2 lanes, 2 banks, 8 shared bins,
                                        64-bit data bus
+``formal/csw_joint_formal.sv``         csw_private, csw_conflict and csw_bins
+                                       together, 2 lanes, 8 private bins, 2 banks,
+                                       8 shared bins, 64-bit data bus
 ``formal/csw_fetch_formal.sv``         csw_fetch, 2 lanes, 64-bit data bus, up to
                                        4 bursts in memory
 =====================================  ==========================================
@@ -308,6 +311,103 @@ What is left out
   combination of accumulation into one set with readout of the other over
   more than one job are not reached within the depth.
 
+Joint bin path
+--------------
+
+The joint harness (``formal/csw_joint_formal.sv``) connects csw_private,
+csw_conflict and csw_bins as the top level does, at two lanes, eight private
+bins, eight shared bins, two banks and a 64-bit data bus. The private widths
+are those of the private bin harness and the bin width that of the shared bin
+harness, so a private bin crosses its threshold after a few updates and a
+shared bin clamps after a few beats:
+
+=========================  =====  ========
+Parameter                  Value  Default
+=========================  =====  ========
+``PRIV_WIDTH``             4      24
+``PRIV_THRESHOLD_LOG2``    2      22
+``WEIGHT_WIDTH``           3      17
+``BIN_WIDTH``              6      48
+=========================  =====  ========
+
+The harness takes the place of csw_regs and csw_out. It dispatches jobs into
+sets 0, 1, 0, 1, each only into a set that has been released. Once the oldest
+busy set has drained, it reads every bin and both side bins of the set, one a
+cycle, and releases the set in the next cycle. It keeps a reference sum per
+set for every bin and side bin. Each valid lane of a data beat accepted on
+``upd_*`` adds its weight to the sum of its bin in the set of its job, and the
+release clears the set's sums.
+
+Properties
+~~~~~~~~~~
+
+The set's bins are compared in the cycle in which ``set_drained`` rises, that
+is once every bank has retired the job's marker. The stored values are read
+from the bank RAMs and the side bin registers.
+
+=====================  ===================================================  ============
+Property               Meaning                                              Tasks
+=====================  ===================================================  ============
+``assert_sums``        every bin and side bin of the set holds the job's    sums, deep
+                       sum for it, clamped to ``BIN_WIDTH``
+``assert_overflow``    ``set_overflow`` is set exactly when one of the      sums, deep
+                       sums lies outside the bin range
+``assert_read_error``  ``set_read_error`` equals the read-error bit of      sums, deep
+                       the job's marker
+``assert_drain_busy``  a set drains only while it holds a dispatched job    sums, deep
+=====================  ===================================================  ============
+
+Input rules
+~~~~~~~~~~~
+
+* Reset is asserted in the first cycle and may return in any later cycle.
+* A job is pushed only after both units have finished their init, and only
+  into a free set. The private or direct path is free, and the sweep period
+  is 0 to 3.
+* Update beats come only for a dispatched job whose marker has not been sent,
+  and hold their payload until accepted. A marker carries no lanes, and a
+  lane has at most one side bit.
+* Every weight of a job has the sign picked for the job at dispatch. Each add
+  in a bank or side bin is clamped on its own, so the clamped total is the
+  exact expected value only when no weight of the job undoes a clamp. Jobs of
+  either sign follow each other in the two sets.
+
+Results
+~~~~~~~
+
+=======  ================  =====  ===========  =========================
+Task     Engine            Depth  Run time     Result
+=======  ================  =====  ===========  =========================
+sums     smtbmc bitwuzla   25     about 2 min  pass (bounded)
+deep     smtbmc bitwuzla   29     over 5 min   undecided at step 26
+reach    smtbmc yices      30     about 2 min  reached
+=======  ================  =====  ===========  =========================
+
+Both inits take the first five cycles, and a job's marker reaches
+``set_drained`` about 16 cycles after its first update beat. The reach task
+shows an end flush and a sweep flush at step 9, a threshold flush at step 13,
+the first drain (an empty job) at step 23, and at step 24 the drain of a job
+with weights, the drain of a private job and the drain of set 1. The first
+drain with a clamped bin comes at step 28. Depth 25 therefore checks only the
+drains at steps 23 and 24, of jobs whose few update beats and marker follow
+the init at once, on either path and with sweeps, but no clamp. The deep
+task, which would include the clamp, runs with ``make formal-extra`` and
+fails by time-out.
+
+We tried three ways to go deeper. With abc bmc3, step 24 did not finish
+within five minutes, whether every bin was compared, one freely watched bin,
+or direct jobs only. smtbmc with bitwuzla finished step 24 in about 70 s and
+step 25 in about three minutes, on a loaded machine, so the target keeps
+depth 25.
+
+What is left out
+~~~~~~~~~~~~~~~~
+
+* No clamp and no second job in a set within the proof. Both run in the
+  simulation below, which checks every drain of a 50,000-cycle run.
+* Jobs whose weights have both signs are not checked against a clamped total,
+  because the result then depends on the order of the adds.
+
 Fetch order after a read error
 ------------------------------
 
@@ -394,8 +494,8 @@ Simulation of the harnesses
 
 Each harness also runs in the simulator on random legal inputs for 20,000
 cycles, with the same properties (``make formal-sim``, and the tests
-``formal-sim-private``, ``formal-sim-conflict``, ``formal-sim-bins`` and
-``formal-sim-fetch`` in ``make test``). A
+``formal-sim-private``, ``formal-sim-conflict``, ``formal-sim-bins``,
+``formal-sim-joint`` and ``formal-sim-fetch`` in ``make test``). A
 property that fails is counted in the harness, and the testbench reports FAIL
 when the count is not zero.
 
@@ -409,6 +509,12 @@ when the count is not zero.
   random times per bank, reads every bin and side bin of each drained set
   (sometimes a bin twice) while the other set accumulates, then releases it,
   with a reset half way. Its reference values are 24 bits wide.
+* ``formal/csw_joint_sim_tb.sv`` runs 50,000 cycles of jobs of 0 to 60 beats
+  on either path, with weights of one sign per job, bins drawn from a range
+  that changes every 1,000 cycles so that some bins clamp, and a reset half
+  way. Its reference sums are 16 bits wide. It requires at least 200 drains,
+  20 of them with a clamp and 20 without, 50 of private jobs and 100
+  threshold flushes.
 * ``formal/csw_fetch_sim_tb.sv`` runs 100,000 cycles with a memory queue of
   eight bursts, read errors on up to 6% of beats, and ``arready``, ``rvalid``
   and ``grp_ready`` from 10% to 100%, with a reset half way. It requires at
@@ -416,7 +522,7 @@ when the count is not zero.
   walk and 10 by count. The strict rule is checked as well, but its failures
   are only counted and printed.
 
-All four pass. The first simulation run found that ``assert_marker_order`` in
+All five pass. The first simulation run found that ``assert_marker_order`` in
 the private harness compared a 5-bit difference at 32 bits, so it failed once
 the marker counters wrapped. The difference is now taken at 5 bits. Removing
 the side output register from the conflict account made ``assert_conserved``
@@ -426,7 +532,10 @@ fail within the first 50 cycles, and a reference that is not cleared
 by a read made ``assert_read_value`` fail, so both checks are seen to bite in
 simulation.
 
-On seed 21 the fetch test took 4,918 markers, 652 of them with a read error,
-and dropped 1,986 beats by walk and 17 by count. It counted 61 failures of the
-strict rule, which is the known gap described above. The planted fetch bug
-made it fail within the first 10,000 cycles.
+On seed 21 the joint test checked 664 drains, 124 of them with a clamped bin
+and 446 of private jobs, and saw 1,054 threshold flushes. A reference without
+the clamp made ``assert_sums`` fail on every clamped drain. The fetch test
+took 4,918 markers, 652 of them with a read error, and dropped 1,986 beats by
+walk and 17 by count. It counted 61 failures of the strict rule, which is the
+known gap described above. The planted fetch bug made it fail within the
+first 10,000 cycles.

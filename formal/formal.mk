@@ -6,14 +6,15 @@ FORMAL_RUNS_PRIVATE := csw_private.job
 FORMAL_RUNS_CONFLICT := csw_conflict.order csw_conflict.skid csw_conflict.b csw_conflict.c \
   csw_conflict.side csw_conflict.account
 FORMAL_RUNS_BINS := csw_bins.prove csw_bins.reach
+FORMAL_RUNS_JOINT := csw_joint.sums csw_joint.reach
 FORMAL_RUNS_FETCH := csw_fetch.walk csw_fetch.issue csw_fetch.groups csw_fetch.reach
 FORMAL_RUNS := $(FORMAL_RUNS_PRIVATE) $(FORMAL_RUNS_CONFLICT) $(FORMAL_RUNS_BINS)
-FORMAL_RUNS += $(FORMAL_RUNS_FETCH)
+FORMAL_RUNS += $(FORMAL_RUNS_JOINT) $(FORMAL_RUNS_FETCH)
 # Outside the target: runs that did not finish within their time-out.
 FORMAL_EXTRA_RUNS := csw_private.held csw_conflict.ledger csw_conflict.queues
-# Also outside: the strict burst rule after a read error, which fails on a known gap of
-# the fetch unit.
-FORMAL_EXTRA_RUNS += csw_fetch.strict
+# Also outside: the joint run deep enough for a clamp, which does not finish, and the
+# strict burst rule after a read error, which fails on a known gap of the fetch unit.
+FORMAL_EXTRA_RUNS += csw_joint.deep csw_fetch.strict
 
 .PHONY: formal formal-extra formal-%
 
@@ -57,8 +58,12 @@ FORMAL_SIM_BINS := +incdir+rtl/include rtl/common/csw_ram_1r1w.v rtl/csw_bins_ba
   formal/csw_bins_formal.sv formal/csw_bins_sim_tb.sv
 FORMAL_SIM_FETCH := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_fetch_align.v rtl/csw_fetch.v \
   formal/csw_fetch_formal.sv formal/csw_fetch_sim_tb.sv
+FORMAL_SIM_JOINT := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v \
+  rtl/common/csw_skid.v rtl/csw_private_tree.v rtl/csw_private_lane.v rtl/csw_private.v \
+  rtl/csw_conflict_tree.v rtl/csw_conflict_queue.v rtl/csw_conflict.v rtl/csw_bins_bank.v \
+  rtl/csw_bins.v formal/csw_joint_formal.sv formal/csw_joint_sim_tb.sv
 FORMAL_SIM_TESTS := formal-sim-private formal-sim-conflict formal-sim-bins
-FORMAL_SIM_TESTS += formal-sim-fetch
+FORMAL_SIM_TESTS += formal-sim-joint formal-sim-fetch
 
 TESTS += $(FORMAL_SIM_TESTS)
 
@@ -83,3 +88,6 @@ test-formal-sim-bins:
 
 test-formal-sim-fetch:
 	@dv/scripts/run_sim.sh formal-sim-fetch $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_FETCH)
+
+test-formal-sim-joint:
+	@dv/scripts/run_sim.sh formal-sim-joint $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_JOINT)
