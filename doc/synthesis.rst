@@ -143,3 +143,84 @@ The large build still leaves 2,436 router violations (8,222 before the
 placement change), spread over most register file pin edges, and extraction
 then refuses the layout. csw_regs and the large csw_private were not laid
 out.
+
+Gate-level
+----------
+
+``make gls`` synthesizes each build whole, as ``make synth`` does, into
+``build/gls/<build>/``, and runs two simulations of that netlist in the
+top-level testbench. The netlist runs on the ASAP7 RVT cell models and the
+register file model of ``dv/macros``, in four states, with zero delays and no
+timing checks. No state is set at start, so every flop and register file word
+begins at X. The target fails when a run fails or leaves no result. It is
+outside continuous integration.
+
+* ``gls-<build>-mixed`` runs the ``mixed`` test, with the testbench's
+  scoreboard and checks as in the RTL run. Its 20 jobs cover direct, tiled,
+  private and spectral jobs in 8-bit and 16-bit pixels, and one bad
+  descriptor.
+* ``gls-<build>-x-start`` holds ``rst_n`` low for 16 rising edges and then
+  runs the ``one-job`` test, one random histogram job whose completion record
+  is read back and checked against the model. The specification needs only
+  one edge that samples ``rst_n`` low. We hold it for 16, as every RTL test
+  does.
+
+In the X-start run a monitor (``dv/gls/csw_gls_monitor.sv``, bound into the
+testbench) looks at the control outputs at every falling clock edge:
+
+* ``m_axi_arvalid``, ``m_axi_rready``, ``m_axi_awvalid``, ``m_axi_wvalid``
+  and ``m_axi_bready`` of the memory master;
+* ``s_axil_awready``, ``s_axil_wready``, ``s_axil_bvalid``,
+  ``s_axil_arready`` and ``s_axil_rvalid`` of the register slave;
+* ``irq``.
+
+Once an edge has sampled ``rst_n`` low, every valid and ready output must be
+0 for as long as ``rst_n`` stays low. From the cycle in which ``rst_n`` is
+high again until the end of the test, no control output may be X or Z. The
+run fails if a rule is broken or if no cycle after reset was checked. The
+monitor also counts the control outputs that are X before the first clock
+edge, as a sign that the run did start from X.
+
+The bound checkers of ``dv/checkers`` are left out of both runs, because
+they reach into signals of the RTL hierarchy that the flat netlist does not
+have. The testbench's own checks at the ports still run, including its
+cycle watchdog.
+
+``make gls-equiv`` proves each whole synthesized netlist equal to its RTL
+with the same equivalence check as the routed units, with a budget of one
+hour a build (``GLS_EQUIV_SECONDS``). A run that gives no answer within the
+budget fails. The check matches registers freely, not one to one, and
+compares the register files at their pins.
+
+Results
+~~~~~~~
+
+Both targets were run on commit ``e130639``, with ``make -j2 gls`` and
+``make -j2 gls-equiv``. The netlists had 241,342 cells and 80 register files
+(large) and 111,224 cells and 16 register files (small). ``make gls`` took
+642 s on a loaded machine. Synthesis took most of it, and each netlist run
+finished in under a minute.
+
+=====  ============================  ======  ======  =============================
+Build  Run                           Result  Cycles  Details
+=====  ============================  ======  ======  =============================
+large  ``gls-large-mixed``           pass    11,902  20 jobs, no error
+large  ``gls-large-x-start``         pass    1,480   1,465 cycles after reset
+small  ``gls-small-mixed``           pass    16,473  20 jobs, no error
+small  ``gls-small-x-start``         pass    2,222   2,207 cycles after reset
+=====  ============================  ======  ======  =============================
+
+In both X-start runs 3 of the 11 control outputs were X before the first
+clock edge, and every control output was known after the first edge that
+sampled ``rst_n`` low. No valid or ready output was high in the 15 checked
+reset cycles.
+
+=====  =======================  ==========  =======
+Build  Equivalence              Time        Budget
+=====  =======================  ==========  =======
+large  proved equal to the RTL  472 s       3,600 s
+small  proved equal to the RTL  263 s       3,600 s
+=====  =======================  ==========  =======
+
+The gate-level runs use zero delays, so they check function and reset
+behaviour, not timing. Each build runs one seed.
