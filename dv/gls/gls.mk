@@ -1,7 +1,5 @@
-# GATE-LEVEL SIMULATION AND WHOLE-DESIGN EQUIVALENCE (outside continuous integration)
-# make gls runs, on each build's whole synthesized netlist, the mixed test and
-# a start from X with the control output monitor. make gls-equiv proves each
-# netlist equal to its RTL.
+# Gate-level runs and the equivalence check of each whole synthesized build,
+# outside continuous integration.
 GLS_BUILDS ?= large small
 GLS_TEST ?= mixed
 GLS_START_TEST ?= one-job
