@@ -1,22 +1,57 @@
 [tasks]
+pipeline
+lanes
+stages
+tree
+fifo
+ledger
+total
 job
-held
+reach
 
 [options]
+pipeline: mode prove
+pipeline: depth 2
+lanes: mode prove
+lanes: depth 2
+stages: mode prove
+stages: depth 2
+tree: mode prove
+tree: depth 2
+fifo: mode prove
+fifo: depth 2
+ledger: mode prove
+ledger: depth 2
+total: mode bmc
+total: depth 10
 job: mode bmc
-job: depth 14
-held: mode bmc
-held: depth 12
+job: depth 16
+reach: mode cover
+reach: depth 20
 multiclock off
 timeout 300
 
 [engines]
-job: abc bmc3
-held: smtbmc yices
+pipeline: smtbmc yices
+lanes: smtbmc bitwuzla
+stages: smtbmc bitwuzla
+tree: smtbmc yices
+fifo: smtbmc bitwuzla
+ledger: smtbmc bitwuzla
+total: smtbmc yices
+job: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
-job: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal
-held: read_slang -D FORMAL -D CSW_FORMAL_HELD -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal
+pipeline: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=1
+lanes: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=1
+stages: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=66
+tree: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=4
+fifo: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=8
+ledger: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=16
+total: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=48
+job: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=12
+reach: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=0
 prep -top csw_private_formal
 memory_map
 opt -fast

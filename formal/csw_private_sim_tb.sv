@@ -9,7 +9,8 @@ module tb;
   localparam SHARED_BINS = 16;
   localparam PRIV_BINS = 8;
   localparam BIN_INDEX_WIDTH = $clog2(SHARED_BINS);
-  localparam WEIGHT_WIDTH = `CSW_WEIGHT_WIDTH;
+  localparam WEIGHT_WIDTH = 3;
+  localparam ACCOUNTS = PRIV_BINS + 2;
   localparam WATCHDOG_CYCLES = CYCLES + 1000;
 
   logic                             clk = 1'b0;
@@ -29,32 +30,50 @@ module tb;
 
   always #1 clk = !clk;
 
-  csw_private_formal #(
-      .LANES(LANES),
-      .SHARED_BINS(SHARED_BINS),
-      .PRIV_BINS(PRIV_BINS)
-  ) u_harness (
-      .clk(clk),
-      .rst_n(rst_n),
-      .job_push(job_push),
-      .job_private(job_private),
-      .job_sweep_period(job_sweep_period),
-      .upd_valid(upd_valid),
-      .upd_marker(upd_marker),
-      .upd_read_error(upd_read_error),
-      .upd_lane_valid(upd_lane_valid),
-      .upd_side(upd_side),
-      .upd_bin(upd_bin),
-      .upd_weight(upd_weight),
-      .acc_ready(acc_ready),
-      .watch_start(watch_start)
-  );
+  // HARNESSES, ONE PER WATCHED BIN
+  logic [ACCOUNTS-1:0] harness_failed;
+
+  genvar watch;
+  generate
+    for (watch = 0; watch < ACCOUNTS; watch = watch + 1) begin : g_harness
+      csw_private_formal #(
+          .LANES(LANES),
+          .SHARED_BINS(SHARED_BINS),
+          .PRIV_BINS(PRIV_BINS),
+          .WEIGHT_WIDTH(WEIGHT_WIDTH)
+      ) u_harness (
+          .clk(clk),
+          .rst_n(rst_n),
+          .job_push(job_push),
+          .job_private(job_private),
+          .job_sweep_period(job_sweep_period),
+          .upd_valid(upd_valid),
+          .upd_marker(upd_marker),
+          .upd_read_error(upd_read_error),
+          .upd_lane_valid(upd_lane_valid),
+          .upd_side(upd_side),
+          .upd_bin(upd_bin),
+          .upd_weight(upd_weight),
+          .acc_ready(acc_ready),
+          .watch_start(watch_start),
+          .watch_bin(4'(watch))
+      );
+
+      assign harness_failed[watch] = (u_harness.failures != 0);
+    end
+  endgenerate
+
+  // the first harness drives the handshakes, all see the same unit behaviour
+  wire harness_upd_ready = g_harness[0].u_harness.upd_ready;
+  wire harness_job_ready = g_harness[0].u_harness.job_ready;
+  wire harness_acc_valid = g_harness[0].u_harness.acc_valid;
+  wire harness_acc_marker = g_harness[0].u_harness.acc_marker;
 
   // HOLD OF THE UPDATE STREAM
   logic upd_hold;
 
   always @(posedge clk) begin
-    upd_hold <= rst_n && upd_valid && !u_harness.upd_ready;
+    upd_hold <= rst_n && upd_valid && !harness_upd_ready;
   end
 
   // STIMULUS
@@ -72,14 +91,14 @@ module tb;
           default: upd_side[2*lane+:2] = 2'b00;
         endcase
         upd_bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] = BIN_INDEX_WIDTH'($urandom_range(PRIV_BINS - 1));
-        upd_weight[lane*WEIGHT_WIDTH+:WEIGHT_WIDTH] = WEIGHT_WIDTH'($signed($urandom_range(2)) - 1);
+        upd_weight[lane*WEIGHT_WIDTH+:WEIGHT_WIDTH] = WEIGHT_WIDTH'($urandom_range(7));
       end
     end
     acc_ready = ($urandom_range(99) < ready_percent);
     watch_start = ($urandom_range(99) < 30);
     job_private = $urandom_range(1);
     job_sweep_period = `CSW_SWEEP_WIDTH'($urandom_range(3));
-    job_push = u_harness.job_ready && ($urandom_range(99) < 20);
+    job_push = harness_job_ready && ($urandom_range(99) < 20);
   endtask
 
   int cycle;
@@ -88,7 +107,7 @@ module tb;
   int markers_seen;
 
   always @(posedge clk) begin
-    if (u_harness.acc_valid && acc_ready && u_harness.acc_marker) begin
+    if (harness_acc_valid && acc_ready && harness_acc_marker) begin
       markers_seen <= markers_seen + 1;
     end
   end
@@ -110,11 +129,16 @@ module tb;
       drive_beat(ready_percent, marker_percent);
     end
     @(negedge clk);
-    if (u_harness.failures == 0 && markers_seen > 0) begin
-      $display("%0d markers left the unit", markers_seen);
+    $display("%0d markers left the unit", markers_seen);
+    $display("reached: %0d threshold flushes, %0d crossings in a sweep, %0d sweep races, %0d races closed by the end flush",
+             g_harness[0].u_harness.reached_crossing, g_harness[0].u_harness.reached_hot_sweep,
+             g_harness[0].u_harness.reached_sweep_race, g_harness[0].u_harness.reached_race_end);
+    $display("longest marker wait with the output ready: %0d cycles", g_harness[0].u_harness.longest_wait);
+    if (harness_failed == 0 && markers_seen > 0 && g_harness[0].u_harness.reached_race_end > 0 &&
+        g_harness[0].u_harness.reached_hot_sweep > 0) begin
       $display("CSW_TEST_RESULT PASS");
     end else begin
-      $error("%0d property failures, %0d markers", u_harness.failures, markers_seen);
+      $error("failing harnesses %b, %0d markers", harness_failed, markers_seen);
       $display("CSW_TEST_RESULT FAIL");
     end
     $finish;

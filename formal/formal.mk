@@ -2,7 +2,8 @@
 # when SymbiYosys reports PASS; a failure, an error or a time-out fails the target.
 
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_RUNS_PRIVATE := csw_private.job
+FORMAL_RUNS_PRIVATE := csw_private.pipeline csw_private.lanes csw_private.stages csw_private.tree \
+  csw_private.total csw_private.job csw_private.reach
 FORMAL_RUNS_CONFLICT := csw_conflict.order csw_conflict.skid csw_conflict.b csw_conflict.c \
   csw_conflict.side csw_conflict.account
 FORMAL_RUNS_BINS := csw_bins.prove csw_bins.reach
@@ -11,7 +12,7 @@ FORMAL_RUNS_FETCH := csw_fetch.walk csw_fetch.issue csw_fetch.groups csw_fetch.r
 FORMAL_RUNS := $(FORMAL_RUNS_PRIVATE) $(FORMAL_RUNS_CONFLICT) $(FORMAL_RUNS_BINS)
 FORMAL_RUNS += $(FORMAL_RUNS_JOINT) $(FORMAL_RUNS_FETCH)
 # Outside the target: runs that did not finish within their time-out.
-FORMAL_EXTRA_RUNS := csw_private.held csw_conflict.ledger csw_conflict.queues
+FORMAL_EXTRA_RUNS := csw_private.fifo csw_private.ledger csw_conflict.ledger csw_conflict.queues
 # Also outside: the joint run deep enough for a clamp, which does not finish, and the
 # strict burst rule after a read error, which fails on a known gap of the fetch unit.
 FORMAL_EXTRA_RUNS += csw_joint.deep csw_fetch.strict
@@ -53,7 +54,7 @@ FORMAL_SIM_CONFLICT := +incdir+rtl/include rtl/common/csw_skid.v rtl/csw_conflic
   rtl/csw_conflict_queue.v rtl/csw_conflict.v formal/csw_conflict_formal.sv formal/csw_conflict_sim_tb.sv
 FORMAL_SIM_PRIVATE := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v \
   rtl/csw_private_tree.v rtl/csw_private_lane.v rtl/csw_private.v formal/csw_private_formal.sv \
-  formal/csw_private_sim_tb.sv +define+CSW_FORMAL_HELD
+  formal/csw_private_sim_tb.sv
 FORMAL_SIM_BINS := +incdir+rtl/include rtl/common/csw_ram_1r1w.v rtl/csw_bins_bank.v rtl/csw_bins.v \
   formal/csw_bins_formal.sv formal/csw_bins_sim_tb.sv
 FORMAL_SIM_FETCH := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_fetch_align.v rtl/csw_fetch.v \
