@@ -33,7 +33,8 @@ export CSW_TIME_RESET = 1
 # REGISTER FILE PLACEMENT (csw_bins)
 # Every signal pin of the register file sits on one long edge, between the
 # ends of its M4 power rails. The two register files of a bin set face each
-# other across a channel, and neighbouring pairs stand back to back.
+# other across a channel, where a set has two. Otherwise the two sets of a
+# bank stand back to back with their pins outward.
 ifeq ($(DESIGN_NAME),csw_bins)
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))csw_bins_macros.tcl
 export MACRO_ROWS_HALO_X = 3
