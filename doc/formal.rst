@@ -11,7 +11,7 @@ proves, so the same file runs unchanged in the simulator.
 Harness                                Unit and size
 =====================================  ==========================================
 ``formal/csw_private_formal.sv``       csw_private, 2 lanes, 8 private bins,
-                                       16 shared bins
+                                       16 shared bins, 4-bit private values
 ``formal/csw_conflict_formal.sv``      csw_conflict, 2 lanes, 2 banks, 8 shared
                                        bins
 ``formal/csw_bins_formal.sv``          csw_bins, 2 lanes, 2 banks, 8 shared bins,
@@ -31,102 +31,210 @@ eight cores the whole target took about 85 s.
 Private bin unit
 ----------------
 
+Harness
+~~~~~~~
+
+The harness (``formal/csw_private_formal.sv``) instantiates csw_private with
+two lanes, eight private bins and 16 shared bins, and lowers the value widths
+through the unit's parameters:
+
+=======================  ========  ======  ====================================
+Parameter                Harness   Unit    Effect in the harness
+=======================  ========  ======  ====================================
+``PRIV_WIDTH``           4         24      private bins hold -8 to 7
+``PRIV_THRESHOLD_LOG2``  2         22      a bin is flushed once it leaves -4 to 3
+``WEIGHT_WIDTH``         3         17      weights are -4 to 3, every value free
+``UPDATE_WIDTH``         5         28      derived, ``PRIV_WIDTH`` plus 1
+=======================  ========  ======  ====================================
+
+We chose these widths so that every kind of flush happens within a few
+cycles. The threshold bit sits just below the top bit, as in the unit, and
+the weight has one bit more than the threshold bit's index, the widest the
+threshold test allows. Two updates of one bin can therefore cross the
+threshold (3 and 1, or -4 and -1), and the reach task finds a crossing in
+step 9, four cycles after the clear. With the sweep period held to 0 to 3, a
+sweep pass starts at most three cycles after a private job's context
+arrives, and again every period. The shared bin clamp belongs to the shared bin
+unit and is not part of this harness.
+
+One bin is watched, picked freely at the start of the proof and then fixed
+(``watch_bin``), so a proof covers every bin. The accounts are the eight
+private bins and the two side bins (8 for underflow, 9 for overflow). Each
+account is 4 bits wide and compared modulo 16. A single lost or doubled value
+is -8 to 7, so it always shows. Histogram counts are weights of 1, one case
+of the free weights.
+
 Accounts
 ~~~~~~~~
 
-The harness keeps one account per private bin and one per side bin
-(underflow, overflow):
+``balance_reg`` adds the weight of every valid lane of a data beat accepted on
+``upd_*`` that counts to the watched bin, and takes off every such lane of a
+data beat taken from ``acc_*``. Besides this total, the harness keeps one
+account per place, moved by what enters and leaves that place:
 
-* ``entered`` adds the weight of every valid lane of a data beat accepted on
-  ``upd_*``;
-* ``left`` adds the weight of every valid lane of a data beat taken from
-  ``acc_*``, whether it is a pass-through update, a threshold flush or a word
-  flush.
+* each lane: pixel weights in at issue, word flush reads out at stage 3,
+  threshold flush values out at stage 5;
+* the op pipeline: direct updates and side lanes in at issue, out at stage 5;
+* the flush tree: the word flush reads of both lanes in, the sum out at stage 5;
+* the output FIFO: the pushed beat in, the popped beat out.
 
-The per-cycle form adds what is held inside the unit. For each bin this is
-the lane arrays (with the write of stage 3 applied), pixel weights at stages
-1 and 2, threshold-flush values at stages 3 to 5, the word-flush reads at
-stage 3, the flush tree at stages 4 and 5, direct and side updates in the op
-pipeline, and the entries of the output FIFO.
+What a place holds is read from the unit. A lane holds the array value of the
+bin with the write of stage 3 applied, pixel weights at stages 1 and 2,
+threshold flush values at stages 3 to 5 and a word flush read at stage 3. The
+op pipeline holds its direct and side lanes, the tree its partial sums at
+stage 4 and its sum at stage 5, the FIFO its occupied entries.
 
 Properties
 ~~~~~~~~~~
 
-=========================  ==================================================  ============
-Property                   Meaning                                             Task
-=========================  ==================================================  ============
-``assert_job_complete``    when a marker leaves, every weight that entered     job
-                           before it has left, exactly once (one marker is
-                           picked freely by ``watch_start``)
-``assert_marker_empty``    a marker beat carries no lanes                      job
-``assert_race_older``      a word flush takes the sum of a pixel op one        job
-                           stage ahead on the same word
-``assert_race_younger``    a pixel op one stage behind a word flush on the     job
-                           same word starts again from 0
-``assert_marker_order``    at most eight markers are inside the unit           job
-``assert_progress``        with ``acc_ready`` high, a waiting marker leaves    job
-                           within 24 cycles
-``assert_conserved``       every cycle, ``entered`` equals ``left`` plus what  held
-                           the unit holds, per bin
-``assert_init_quiet``,     supporting invariants: nothing moves during the     job, held
-``assert_range``,          clear after reset, stored values stay below the
-``assert_fifo_pointers``,  threshold, FIFO pointers agree with the level, and
-``assert_credits``         the output credits never overbook the FIFO
-=========================  ==================================================  ============
+=============================  ================================================  ==========
+Property                       Meaning                                           Task
+=============================  ================================================  ==========
+``assert_lane_accounts``       per lane, the account equals what the lane        lanes
+                               holds (zero during the clear after reset)
+``assert_race_flush_pixel``    a pixel op one, two or three stages behind a      lanes
+                               word flush of its word starts again from 0
+``assert_race_pixel_flush_*``  a word flush one (``_1``), two (``_2``) or        lanes
+                               three (``_3``) stages behind a pixel op on its
+                               word reads the value that op wrote, 0 after a
+                               threshold flush
+``assert_pipe_account``        the op pipeline account equals its lanes          stages
+``assert_issue_flow``          an accepted data beat brings exactly what enters  stages
+                               the lanes and the op pipeline
+``assert_output_flow``         a pushed beat carries exactly what leaves the     stages
+                               lanes, op pipeline and tree at stage 5
+``assert_tree_account``        the tree account equals its partial sums          tree
+``assert_fifo_account``        the FIFO account equals its occupied entries      fifo
+``assert_ledger``              the total equals the sum of the place accounts    ledger
+``assert_conserved``           the total equals what the unit holds              total
+``assert_init_balance``        the total is zero during the clear after reset    total
+``assert_job_complete``        when a marker leaves, every weight that entered   job
+                               before it has left, exactly once (one marker is
+                               picked freely by ``watch_start``)
+``assert_marker_empty``        a marker beat carries no lanes                    job
+``assert_marker_order``        at most eight markers are inside the unit         job
+``assert_progress``            with ``acc_ready`` high, a waiting marker leaves  job
+                               within 16 cycles
+=============================  ================================================  ==========
+
+The supporting invariants are proved on their own in the pipeline task, with
+nothing assumed, and then taken as assumptions by the account tasks and the
+job task:
+
+* ``assert_init_quiet``: during the clear after reset no op is in flight, the
+  FIFO is empty, no end flush runs and the cleared words hold 0;
+* ``assert_aligned``: every lane's stage flags, words, halves and weights
+  match the op pipeline;
+* ``assert_reads``: the RAM read of stage 1, with the write of stage 4
+  applied, and the read of stage 2, with the writes of stages 5 and 4
+  applied, equal the array word, so the forwarded value of stage 2 is the
+  array word with the write of stage 3 applied;
+* ``assert_range``, ``assert_flush_range``: stored values and values in
+  flight to the array lie in -4 to 3, and flush sums fit ``UPDATE_WIDTH``;
+* ``assert_fifo``: FIFO pointers agree with the level, and the credits never
+  overbook the FIFO;
+* ``assert_end_held``: during an end flush the marker is held at the input.
+
+Exactly-once counting at a flush follows from the lane accounts. A threshold
+flush takes the bin's whole value out of the lane and writes 0, a word flush
+takes it into the tree and writes 0, and a pixel op meeting either at any
+spacing adds its weight to what is left. Once the lane, pipeline, tree and
+FIFO accounts and the ledger hold, ``assert_conserved`` follows, because the
+places cover all that the unit holds.
 
 Input rules
 ~~~~~~~~~~~
 
 * Reset is asserted in the first cycle and may return in any later cycle.
 * ``upd_*`` holds valid and payload stable until accepted.
-* ``job_push`` comes only with ``job_ready``, and the sweep period is 0 to 3,
-  so sweeps start within the run.
+* ``job_push`` comes only with ``job_ready``, and the sweep period is 0 to 3.
 * A lane has at most one side bit, and every bin is below 8. Direct jobs are
   held to the private bin range so that one account covers both paths.
-* Weights are -1, 0 or +1, and the accounts are 10 bits wide. Over a run of
-  under 128 cycles no bin can move by 512, so a lost or doubled weight always
-  shows in the low bits.
+* ``watch_bin`` is below 10 and never changes.
 
 Results
 ~~~~~~~
 
-=========  ===========================  =====  ============  ======================
-Task       Engine                       Depth  Run time      Result
-=========  ===========================  =====  ============  ======================
-job        abc bmc3                     14     about 10 s    pass (bounded)
-held       smtbmc yices                 12     over 6 min    undecided at step 9
-held       abc pdr                      none   over 5 min    undecided
-=========  ===========================  =====  ============  ======================
+=========  ===============  ===============  ============  =======================
+Task       Engine           Depth            Run time      Result
+=========  ===============  ===============  ============  =======================
+pipeline   smtbmc yices     k-induction, 2   about 16 s    pass (unbounded)
+lanes      smtbmc bitwuzla  k-induction, 2   about 49 s    pass (unbounded)
+stages     smtbmc bitwuzla  k-induction, 2   about 27 s    pass (unbounded)
+tree       smtbmc yices     k-induction, 2   about 13 s    pass (unbounded)
+total      smtbmc yices     10               about 74 s    pass (bounded)
+job        smtbmc bitwuzla  16               about 44 s    pass (bounded)
+reach      smtbmc yices     20               about 21 s    all five reached
+fifo       smtbmc bitwuzla  k-induction, 2   over 5 min    undecided
+ledger     smtbmc bitwuzla  k-induction, 2   over 5 min    undecided
+=========  ===============  ===============  ============  =======================
 
-Both tasks are bounded model checks. Reset and the clear of the four private
-words take the first five cycles, so the job task covers nine cycles of
-traffic: a marker with a short end flush, sweeps of period 1 to 3, and the
-flush race at one stage of spacing. At depth 15 the solver did not finish
-within four minutes.
+The run times were measured with ``make formal-csw_private.TASK`` on commit
+c126bbf, all nine tasks at once on eight cores that other jobs kept busy.
+The first seven tasks are in ``make formal``. The fifo and ledger tasks run
+with ``make formal-extra``, where their 300-second time-out makes them fail.
 
-The held task is kept in ``formal/csw_private.sby`` but is not part of
-``make formal``. Steps 0 to 8 pass, but step 8, the first cycle in which a
-pixel op can write back, alone took about four and a half minutes, and step 9
-had no result after six. Property directed reachability (abc pdr) on the
-same narrowed harness, with weights of -1, 0 and +1 and 10-bit accounts, did
-not finish within five minutes either. It runs with ``make formal-extra``,
-where its 300-second time-out makes it fail.
+The pipeline, lanes, stages and tree tasks hold for every reachable state.
+The lane accounts and the race properties are proved with the supporting
+invariants assumed, and those invariants are proved in the pipeline task
+with nothing assumed. With yices the lane and op pipeline accounts had no
+result after three minutes, and bitwuzla proves them in under a minute.
+
+Reset and the clear of the four private words take steps 0 to 4, so a
+bounded task of depth N covers N - 5 cycles of traffic. The total task, at
+depth 10, covers pixel ops, sweeps and the first threshold crossing at stage
+2, but not its flush leaving the unit. Step 10 had no result after three and
+a half minutes. The job task, at depth 16, covers a crossing that races a
+sweep flush of its word (step 9) and the end flush that follows it (step 11,
+``cover_race_end_flush``), but not the marker of that job leaving, which is
+step 17. With depth 17 the task passed in 136 s, and step 17 had no result
+after four minutes.
+
+Reached states
+~~~~~~~~~~~~~~
+
+The reach task finds a trace for each cover property:
+
+==========================  ==================================================  ====
+Cover                       State                                               Step
+==========================  ==================================================  ====
+``cover_hot_sweep``         a threshold crossing while a sweep pass is pending  9
+``cover_sweep_race``        a threshold crossing with a sweep flush of its      9
+                            word one to three stages away
+``cover_race_end_flush``    after such a race, an end flush is issued           11
+``cover_crossing``          a threshold flush value at stage 5                  12
+``cover_race_end``          after such a race and its end flush, the marker     17
+                            that closes the job leaves the unit
+==========================  ==================================================  ====
+
+In the trace of ``cover_race_end``, lane 1 adds 2 twice to bin 7, and the
+second update crosses the threshold. A sweep flush of word 3 is issued one
+cycle behind it and reads the 0 that the crossing wrote. The marker arrives
+in the next cycle, the end flush covers word 2, and the marker leaves in
+step 17.
 
 What is left out
 ~~~~~~~~~~~~~~~~
 
-* No unbounded proof. k-induction was not tried to the end, and the
-  per-cycle account that it needs did not close even as a bounded check.
-  The bounded job task is kept at depth 14, the deepest that finished.
-* The threshold flush is never reached. With weights of magnitude 1 a bin
-  needs 2^22 updates to cross the threshold, far beyond any depth here.
-* The progress bound of 24 cycles cannot be violated within depth 14, so
-  ``assert_progress`` is checked but not yet shown.
-* k-induction of the held task at depth 2 (smtbmc yices) returned a
-  counterexample to induction on ``assert_race_older`` and
-  ``assert_init_quiet`` from an unreachable state, so the lane pipeline needs
-  further supporting invariants before induction can close. They were not
-  written.
+* The output FIFO account and the ledger are not proved for every state.
+  Their induction steps add and cancel sums of up to 16 terms. bitwuzla did
+  not finish them in five minutes, and yices and z3 had no result on the
+  ledger after four. The ledger
+  does follow from the two flows proved in the stages task by adding the
+  update of every account, but that sum is not checked by the tool. So the
+  total balance is proved only to depth 10, which does not reach a threshold
+  flush leaving the unit.
+* Job completion is bounded at depth 16. It does not reach the marker of a
+  job whose threshold crossing raced a sweep flush; the reach task shows that
+  marker leaving in step 17.
+* ``assert_progress`` states 16 cycles. Depth 16 allows waits of about ten
+  cycles, and the simulation below saw at most 11, so the bound is checked
+  but never approached in the proof. It is not proved for every state.
+* The accounts compare sums, so two errors on one bin in one cycle that
+  cancel (a value lost on one lane and the same value doubled on the other)
+  would not show.
+* The sums of the accounts name lanes 0 and 1, so the harness runs at two
+  lanes only.
 
 Conflict unit
 -------------
@@ -499,9 +607,17 @@ cycles, with the same properties (``make formal-sim``, and the tests
 property that fails is counted in the harness, and the testbench reports FAIL
 when the count is not zero.
 
-* ``formal/csw_private_sim_tb.sv`` drives one private harness with the per-
-  cycle account switched on, random resets, job pushes, markers and
-  ``acc_ready`` from 10% to 100%, and requires markers to have left.
+* ``formal/csw_private_sim_tb.sv`` drives ten private harnesses, one per
+  watched bin, with every property switched on, weights from -4 to 3, random
+  resets, job pushes, markers and ``acc_ready`` from 10% to 100%. It requires
+  markers to have left, a threshold crossing during a sweep pass and a sweep
+  race closed by the end flush. On seed 21 it saw 1,004 markers, 164
+  threshold flushes, 29 crossings during a sweep pass, 27 sweep races and 31
+  of them closed by the end flush, and the longest marker wait with
+  ``acc_ready`` high was 11 cycles. In a copy of the lane with the threshold
+  flush value dropped, ``assert_lane_accounts`` failed, and with the stage 5
+  flush left out of the forwarding ``assert_reads`` failed in simulation,
+  and the lanes and pipeline tasks no longer passed.
 * ``formal/csw_conflict_sim_tb.sv`` drives twenty conflict harnesses, one per
   set and account, on the same inputs, with weights from -3 to 3, full-scale
   weights, pairs that cancel and ``bank_ready`` from 10% to 100%.
