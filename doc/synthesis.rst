@@ -222,5 +222,11 @@ large  proved equal to the RTL  472 s       3,600 s
 small  proved equal to the RTL  263 s       3,600 s
 =====  =======================  ==========  =======
 
+Any other top-level test runs on the netlist in the same way, with
+``make gls-<build>-<test> GLS_TEST=<test>``. On the same commit the
+``registers``, ``bad-descriptors``, ``read-error``, ``write-error`` and the
+six ``reset`` tests passed in this way on both builds. They are not part of
+``make gls``.
+
 The gate-level runs use zero delays, so they check function and reset
 behaviour, not timing. Each build runs one seed.
