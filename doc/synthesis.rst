@@ -162,8 +162,8 @@ outside continuous integration.
 * ``gls-<build>-x-start`` holds ``rst_n`` low for 16 rising edges and then
   runs the ``one-job`` test, one random histogram job whose completion record
   is read back and checked against the model. The specification needs only
-  one edge that samples ``rst_n`` low. We hold it for 16, as every RTL test
-  does.
+  one edge that samples ``rst_n`` low. We hold it for 16, as the testbench
+  does at the start of every test.
 
 In the X-start run a monitor (``dv/gls/csw_gls_monitor.sv``, bound into the
 testbench) looks at the control outputs at every falling clock edge:
