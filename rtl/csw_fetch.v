@@ -168,6 +168,8 @@ module csw_fetch #(
 
   wire r_fire = m_axi_rvalid && m_axi_rready;
   wire r_last_fire = r_fire && m_axi_rlast;
+  wire r_error = (m_axi_rresp != RESP_OKAY);
+  wire r_error_fire = r_fire && (r_state_reg == R_RUN) && r_error;
 
   // AR WALKER
   reg [1:0] ar_state_next;
@@ -195,7 +197,9 @@ module csw_fetch #(
   wire ar_abandon = (r_state_reg == R_DRAIN_COUNT);
   wire ar_slot_free = !arvalid_reg || m_axi_arready;
   wire ar_budget = (outstanding_reg < `CSW_MAX_READ_BURSTS);
-  wire ar_load = (ar_state_reg == AR_RUN) && ar_slot_free && ar_budget && !hold_reg;
+  // The hold starts a cycle after the error beat, so that beat also blocks a load.
+  wire ar_load = (ar_state_reg == AR_RUN) && ar_slot_free && ar_budget && !hold_reg &&
+      !r_error_fire;
 
   // Next row, prepared one row ahead
   wire [      ROW_BYTES_WIDTH-1:0] ar_row_end =
@@ -348,7 +352,6 @@ module csw_fetch #(
 
   wire align_ready;
   wire ar_same_job = (ar_state_reg != AR_IDLE) && (ar_seq_reg == r_seq_reg);
-  wire r_error = (m_axi_rresp != RESP_OKAY);
   wire r_row_last = (r_beats_left_reg == {{(ROW_BEATS_WIDTH - 1) {1'b0}}, 1'b1});
   wire r_job_last = r_row_last && (r_rows_left_reg == {{(`CSW_DIM_WIDTH - 1) {1'b0}}, 1'b1});
 
