@@ -30,6 +30,16 @@ export PLACE_DENSITY ?= 0.60
 # The reset net is buffered by the layout, so it is timed with the other inputs.
 export CSW_TIME_RESET = 1
 
+# REGISTER FILE PLACEMENT (csw_private)
+# The large csw_private holds one register file a lane. Left to the macro
+# placer, the router left about 1,000 M4 spacing faults at their pin edges,
+# with channels of 2 um and of 15 um alike, so they are placed on the same
+# grid as those of csw_bins.
+ifeq ($(DESIGN_NAME),csw_private)
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))csw_bins_macros.tcl
+export MACRO_ROWS_HALO_X = 3
+endif
+
 # REGISTER FILE PLACEMENT (csw_bins)
 # Every signal pin of the register file sits on one long edge, between the
 # ends of its M4 power rails. The two register files of a bin set face each
