@@ -5,8 +5,9 @@ COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_LIMIT := 90
 
 # The two top-level testbenches take longest to build, so a test of each starts first.
-COV_FIRST := $(firstword $(filter top-large-%,$(TESTS))) $(firstword $(filter top-small-%,$(TESTS)))
-COV_ORDER := $(COV_FIRST) $(filter-out $(COV_FIRST),$(TESTS))
+# Both lists are expanded late, because test fragments included after this one add to TESTS.
+COV_FIRST = $(firstword $(filter top-large-%,$(TESTS))) $(firstword $(filter top-small-%,$(TESTS)))
+COV_ORDER = $(COV_FIRST) $(filter-out $(COV_FIRST),$(TESTS))
 
 # The test targets run as in make test, with sim.sh in place of the simulator and
 # Verilator's own random initial state, so seeds, parameters and plusargs stay the same.
