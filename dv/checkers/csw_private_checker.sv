@@ -92,6 +92,33 @@ module csw_private_checker #(
     (end_remaining_reg & ~dirty_reg) == {WORDS{1'b0}});
   assert property (@(posedge clk) disable iff (!rst_n) issue_pixel |-> context_private);
 
+  // MARKER PROGRESS
+  // While acc_ready stays high, a waiting marker leaves within an end flush of
+  // every word, the op pipeline and a full output FIFO.
+  localparam PROGRESS_BOUND = WORDS + 2 * OUT_DEPTH;
+
+  reg     [15:0] markers_inside;
+  integer        marker_wait;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      markers_inside <= 16'd0;
+      marker_wait <= 0;
+    end else begin
+      markers_inside <= markers_inside + (upd_valid && upd_ready && upd_marker) -
+          (acc_valid && acc_ready && acc_marker);
+      if (!acc_ready || (acc_valid && acc_marker) || !init_done ||
+          !((upd_valid && upd_marker) || markers_inside != 16'd0) ||
+          (markers_inside == 16'd0 && !context_valid)) begin
+        marker_wait <= 0;
+      end else begin
+        marker_wait <= marker_wait + 1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) marker_wait < PROGRESS_BOUND);
+
   // PRIVATE BINS STAY INSIDE THE ARRAY, THRESHOLD FLUSHES REACH 2^22
   genvar lane;
   generate
