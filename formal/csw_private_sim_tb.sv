@@ -63,7 +63,7 @@ module tb;
     end
   endgenerate
 
-  // the first harness drives the handshakes, all see the same unit behaviour
+  // handshakes of the first harness, every unit gets the same inputs
   wire harness_upd_ready = g_harness[0].u_harness.upd_ready;
   wire harness_job_ready = g_harness[0].u_harness.job_ready;
   wire harness_acc_valid = g_harness[0].u_harness.acc_valid;
