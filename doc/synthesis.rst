@@ -127,22 +127,86 @@ csw_fetch     large  743.09    53.80    878.15    3.74     0      0         prov
 csw_index     large  1,000.08  81.52    1,416.73  15.68    0      0         proved
 csw_conflict  large  415.19    79.41    1,150.47  15.71    0      0         proved
 csw_out       large  204.86    74.19    751.42    13.67    0      0         proved
-csw_bins      large  --        --       --        --       2,436  --        not run
 csw_private   small  645.02    64.64    834.34    11.14    0      0         proved
-csw_bins      small  996.15    62.92    1,407.56  9.67     0      0         proved
 ============  =====  ========  =======  ========  =======  =====  ========  ===========
 
 Each row was measured by ``make pnr PNR_UNITS=<unit> PNR_BUILD=<build>``,
 with slack in ps.
 The csw_conflict and csw_out rows were measured before the timing changes of
-those units named above, and have not been run again. The csw_bins layout
-places each bank's two register files back to back with their pin edges
-outward, each pin on an M4 track halfway between two M5 tracks and about
-2 um from the M5 power stripes, with a 3 um halo. That closes the small build.
-The large build still leaves 2,436 router violations (8,222 before the
-placement change), spread over most register file pin edges, and extraction
-then refuses the layout. csw_regs and the large csw_private were not laid
+those units named above, and have not been run again. csw_bins has a
+section of its own below. csw_regs and the large csw_private were not laid
 out.
+
+Shared bins
+~~~~~~~~~~~
+
+Each bank of csw_bins keeps its two bin sets in ``fakeregfile_128x64``
+register files, two files a set at the large bank size of 256 bins and one
+at the small size of 128. Every signal pin of the file lies on M4 along one
+long edge, 0.024 um from the ends of the file's own M4 power rails.
+``syn/layout/csw_bins_macros.tcl`` places the files in a grid of pairs with
+a 3 um halo, every pin on an M4 track and every pin edge about 2 um from the
+M5 stripes.
+
+* Where a set has two files, they share their write data and address pins
+  and face each other across one channel, so those nets cross it on M4.
+  Each pin edge sits 0.006 um inside the nearest M5 track beyond it.
+  Neighbouring pairs stand back to back.
+* In the small build the two sets of a bank stand back to back with their
+  pins outward, each pin halfway between two M5 tracks.
+
+The full large unit does not route, so csw_bins is signed off at reduced
+size, as the requirements allow past 40,000 cells. ``make pnr`` lays out the
+bank alone at the large size (256 bins, 32-bit weights, 48-bit bins) and a
+unit of 4 banks with the large build's bank size, lanes and bus width
+(1,024 bins). It leaves out ``csw_bins.large``, with the reason given in
+``syn/layout/runs.mk``, and ``make pnr-csw_bins.large`` still lays it out.
+
+==============================  =====  ========  =======  ========  =======  =====  ========  ===========
+Run                             Files  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
+==============================  =====  ========  =======  ========  =======  =====  ========  ===========
+``csw_bins_bank.large_bank``    4      1,058.16  80.57    1,426.92  17.61    0      0         proved
+``csw_bins.large_4_banks``      16     1,121.70  56.47    1,477.56  8.53     0      0         proved
+``csw_bins.small``              16     996.15    62.92    1,407.56  9.67     0      0         proved
+``csw_bins.large``              64     --        --       --        --       1,724  --        not run
+==============================  =====  ========  =======  ========  =======  =====  ========  ===========
+
+Each row was measured by ``make pnr-<run>`` on commit ``f779fdb``, with
+slack in ps. The full unit stops before sign-off timing, because extraction
+refuses a layout with shorts (33 of its violations).
+
+We looked for the cause at the smallest size first. The bank alone, placed
+by the macro placer, routes clean, but the 4-bank unit shows the faults of
+the full one. With the placement of commit
+``224555b`` (pairs of one set back to back, every pin halfway between two M5
+tracks), the 4-bank unit left 239 router violations and the full unit 2,436
+(``make pnr-csw_bins.large_4_banks`` and ``make pnr-csw_bins.large``). Nearly
+all sat within 0.1 um of a pin edge, on M4 and V4. The global route of the
+full unit ended with 13 gcell edges over capacity, all on M6, so the faults
+came from the way into the pins rather than from a lack of tracks. We found
+two causes.
+
+* At about half of the pin edges the router took the M5 track inside the
+  macro, 0.024 um from the pin, and the M4 to its via shorted the file's
+  power rail (330 shorts in the full unit). Which edges did so followed the
+  phase of the nearest M5 stripes against the tracks. With the outer track
+  nearer to every pin, no via lands inside the macro.
+* The two files of a set faced away from each other, although they share
+  their write data and address pins. Those nets, and the read data on its
+  way to the set's row select, crossed the pair on M5 and M6 and came down
+  at the pin edges, where the vias crowded the outer M5 track (V4 cut
+  spacing and M5 end of line). Facing each other, the two files meet on the
+  same M4 tracks.
+
+With both changes the 4-bank unit routes clean and the full unit leaves
+1,724 violations. These sit on the outer M5 track of the two files that
+stand back to back between the two sets of a bank, where the bank's own
+wires come down after crossing them. The global route of the full
+unit now ends with one gcell edge over capacity. Stacking the two sets of a
+bank in one column, so that the bank's wires stay in one channel, has not
+been tried. The small build keeps its earlier placement, because its pairs
+share no pins and left 33 violations when facing each other (commit
+``6aa5e63``).
 
 Gate-level
 ----------

@@ -127,11 +127,13 @@ in `make test` and are reported there, but do not fail it.
   private account and the conflict queue account do not finish and are kept
   outside the target (`make formal-extra`, where they fail by time-out).
 - `make pnr`: the layout runs unit by unit, because each build is far past
-  40,000 cells. The large build of csw_bins does not route (2,436 router
-  violations at the register file pins). csw_regs and the large csw_private
-  have not been laid out, the small builds only for csw_private and
-  csw_bins, and the csw_conflict and csw_out layouts predate their last
-  timing changes.
+  40,000 cells. csw_bins is signed off at reduced size, the bank alone at the
+  large size and a unit of 4 banks of the large size. The full large unit
+  leaves 1,724 router violations at the register file pin edges
+  (`make pnr-csw_bins.large`, commit `f779fdb`) and is left out of
+  `make pnr`. csw_regs and the large csw_private have not been laid out,
+  the small builds only for csw_private and csw_bins, and the csw_conflict
+  and csw_out layouts predate their last timing changes.
 - Not yet run: a gate-level simulation of a synthesized netlist (one
   top-level test, and leaving reset from unknown state with every control
   output known), and an equivalence proof of the whole synthesized builds.
