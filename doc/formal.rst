@@ -13,9 +13,9 @@ Harness                                Unit and size
 ``formal/csw_private_formal.sv``       csw_private, 2 lanes, 8 private bins,
                                        16 shared bins, 4-bit private values
 ``formal/csw_conflict_formal.sv``      csw_conflict, 2 lanes, 2 banks, 8 shared
-                                       bins
+                                       bins, 3-bit update weights
 ``formal/csw_bins_formal.sv``          csw_bins, 2 lanes, 2 banks, 8 shared bins,
-                                       64-bit data bus
+                                       64-bit data bus, 4-bit weights, 6-bit bins
 ``formal/csw_joint_formal.sv``         csw_private, csw_conflict and csw_bins
                                        together, 2 lanes, 8 private bins, 2 banks,
                                        8 shared bins, 64-bit data bus
@@ -239,6 +239,13 @@ What is left out
 Conflict unit
 -------------
 
+The proofs run the harness (``formal/csw_conflict_formal.sv``) at two lanes,
+two banks and eight shared bins with ``PRIV_WIDTH`` set to 2. Update weights
+are then 3 bits wide (-4 to 3) and merged weights 4 bits wide, so every
+weight can be left free. Every carry of the merge tree and the stage B zero
+test on the whole merged weight are within the proofs, and the bank outputs
+have the widths that the narrow shared bin harness takes.
+
 The harness watches one account, chosen freely at the start of the proof
 (``watch_set``, ``watch_account``) and fixed for the run. The accounts are
 the eight shared bins and the two side bins of each set.
@@ -260,25 +267,26 @@ the eight shared bins and the two side bins of each set.
 Besides the total balance, the harness keeps one balance per stage, moved by
 the transfers between stages (skid to B, B to either stage C slot, C to the
 queues and to the side output, queue to bank output). A waiting beat that
-moves into the admission slot stays within the stage C balance. Each stage balance must equal what that
-stage holds, and the stage balances must add up to the total. The harness
+moves into the admission slot stays within the stage C balance. Each stage
+balance must equal what that stage holds, and the stage balances must add up
+to the total. The harness
 also counts markers accepted at the input, pushed at stage C and popped by
 each bank.
 
 Properties
 ~~~~~~~~~~
 
-==========================  ================================================  ==========
+==========================  ================================================  =============
 Property                    Meaning                                           Tasks
-==========================  ================================================  ==========
-``assert_conserved``        every cycle, the watched balance (entered minus   account
-                            left) equals what the unit holds
-``assert_skid_account``     the skid buffer balance equals what it holds      skid
-``assert_b_account``        the same for stage B                              b
-``assert_c_account``        the same for stage C                              c
-``assert_side_account``     the same for the side output register             side
-``assert_ledger``           the stage balances add up to the total            ledger
-``assert_queue_account``    per bank, the queue balance equals the queued     queues
+==========================  ================================================  =============
+``assert_conserved``        every cycle, the watched balance (entered minus   account,
+                            left) equals what the unit holds                  total
+``assert_skid_account``     the skid buffer balance equals what it holds      skid, total
+``assert_b_account``        the same for stage B                              b, total
+``assert_c_account``        the same for stage C                              c, total
+``assert_side_account``     the same for the side output register             side, total
+``assert_ledger``           the stage balances add up to the total            ledger, total
+``assert_queue_account``    per bank, the queue balance equals the queued     queues, total
                             weights
 ``assert_markers_aligned``  per bank, markers popped plus markers in the      all but
                             queue equal the markers pushed at stage C, so a   account
@@ -296,11 +304,13 @@ Property                    Meaning                                           Ta
                             beat without a beat being admitted), queue
                             pointers, and set bits in every queue that
                             change only after a marker
-==========================  ================================================  ==========
+==========================  ================================================  =============
 
 The account task checks every property above except the order group, which
-is proved on its own. The stage holdings add up to what the unit holds, so
+is proved on its own, and the total task checks all of them. The stage holdings add up to what the unit holds, so
 once every stage account and the ledger hold, ``assert_conserved`` follows.
+Because the watched account is any bin or side bin of either set, the
+accounts are per bin, and the total over all bins follows from them.
 
 Together, ``assert_set_order`` and the accounts mean that no entry of a job
 leaves a bank after that bank's marker of the job, unless it is held back by
@@ -312,112 +322,202 @@ Input rules
 * Reset is asserted in the first cycle and may return in any later cycle.
 * A lane carries at most one side bit. ``acc_valid`` and the payload may
   change while not accepted, and ``bank_ready`` is free in every cycle.
-* In every task but order, the weights are -1, 0 and +1 and the balances
-  are 4 bits wide, compared modulo 16. The order task leaves the weights
-  free at 25 bits.
+* Weights are free at 3 bits. The balances are 4 bits wide and compared
+  modulo 16, so a single lane lost or counted twice (a weight from -8 to 6,
+  not 0) always shows.
 
 Results
 ~~~~~~~
 
-=======  ==============  ============  ===========  =================
-Task     Engine          Depth         Run time     Result
-=======  ==============  ============  ===========  =================
-order    smtbmc yices    k-induction   about 40 s   pass (unbounded)
-skid     smtbmc yices    k-induction   about 30 s   pass (unbounded)
-b        smtbmc yices    k-induction   about 35 s   pass (unbounded)
-c        smtbmc yices    k-induction   about 45 s   pass (unbounded)
-side     smtbmc yices    k-induction   about 30 s   pass (unbounded)
-account  abc bmc3        8             about 25 s   pass (bounded)
-ledger   smtbmc yices    k-induction   over 5 min   undecided
-queues   smtbmc yices    k-induction   over 5 min   undecided
-=======  ==============  ============  ===========  =================
+=======  ================  ==============  ===========  =================
+Task     Engine            Depth           Run time     Result
+=======  ================  ==============  ===========  =================
+order    smtbmc bitwuzla   k-induction, 2  about 60 s   pass (unbounded)
+skid     smtbmc bitwuzla   k-induction, 2  about 60 s   pass (unbounded)
+b        smtbmc bitwuzla   k-induction, 2  about 70 s   pass (unbounded)
+c        smtbmc bitwuzla   k-induction, 2  about 70 s   pass (unbounded)
+side     smtbmc bitwuzla   k-induction, 2  about 70 s   pass (unbounded)
+account  abc bmc3          8               about 85 s   pass (bounded)
+total    smtbmc bitwuzla   k-induction, 2  about 70 s   pass (unbounded,
+                                                        modulo 4)
+ledger   smtbmc bitwuzla   k-induction, 2  over 5 min   undecided
+queues   smtbmc bitwuzla   k-induction, 2  over 5 min   undecided
+=======  ================  ==============  ===========  =================
 
-The order properties and the accounts of the skid buffer, stages B and C and
-the side output are proved for every reachable state, each by k-induction of
-depth 2 in a task of its own. Run times are those of the tasks running in
-parallel on eight cores. Together in one task the induction step did not
-finish within five minutes.
+Run times are from the ``make formal-csw_conflict.TASK`` targets of commit
+8581f61 (total alone, on the working tree of the commit that adds it), four
+at a time, on a machine that other jobs kept busy. The order
+properties and the accounts of the skid buffer, stages B and C and the side
+output are proved for every reachable state. With yices the same tasks took
+three to four and a half minutes under that load (c came within 30 s of the
+time-out), and with bitwuzla about a minute.
 
-The bank queue accounts and the ledger are not proved unbounded. Their
-induction steps did not finish within five minutes, and neither did property
-directed reachability (abc pdr) on the whole harness. Both tasks run with
-``make formal-extra`` and fail by time-out. The total balance is therefore
-proved only to depth 8. ``acc_ready`` rises two cycles after reset and a beat
-without conflict reaches a bank output four cycles after it is accepted, so
-depth 8 covers one or two beats from input to bank output and never fills a
-queue. At depth 9 the last step alone took over 90 s, and with free 26-bit
-weights the account task reached only depth 5 in four minutes.
+The total task proves every property of the harness in one task (order
+group, supporting invariants, every stage account, the ledger, the queue
+accounts and ``assert_conserved``) with 2-bit balances. Conservation of every
+bin and side bin of either set, through merge, queues and replay, therefore
+holds for every reachable state modulo 4. A lane lost or counted twice
+shows in it unless its merged weight is -8, -4 or 4.
+
+With 4-bit balances the ledger and the queue accounts are still not proved
+unbounded, so the total balance modulo 16 is proved only to depth 8. With
+yices the ledger and queues tasks had not finished after five minutes with
+the order group in the task, or after ten with it assumed. Bitwuzla timed out
+on both at 15 minutes with the order group in the task, and had not finished
+after ten with it assumed. Run alone with bitwuzla, the ledger closes with 1-, 2-
+and 3-bit balances in about 75, 55 and 220 s, and the queue accounts in about
+90, 90 and 330 s. What the solvers cannot do in time is the 4-bit arithmetic
+of the sums. The total task with 3- and 4-bit balances had not finished after
+five minutes either. The 4-bit ledger and queues tasks run with
+``make formal-extra`` and fail by time-out.
+
+``acc_ready`` rises two cycles after reset and a beat without conflict
+reaches a bank output four cycles after it is accepted, so depth 8 covers
+one or two beats from input to bank output and never fills a queue. The last
+step alone took about 65 s at these widths. With bitwuzla the account task
+reached depth 8 in about 40 s and depth 9 in about four and a half minutes,
+too close to the time-out to keep.
 
 What is left out
 ~~~~~~~~~~~~~~~~
 
-* No unbounded proof of the bank queue accounts, so no unbounded proof of the
-  total balance. A full queue is reached only in simulation.
-* The stage B zero test is proved only on the low 4 bits of the sums of
-  small weights. The simulation below runs it on full-scale weights.
+* The total balance is proved unbounded only modulo 4, and modulo 16 to
+  depth 8. A full queue is reached only in simulation.
+* The proofs use 3-bit update weights. The full widths run only in the
+  simulation below.
+* With two lanes a merge group has at most two operands, which go straight to
+  the carry-propagate add, so the 3:2 compressors of ``csw_conflict_tree.v``
+  are not in any proof. A deliberate fault in the compressor carry passed
+  the total task, while the merge unit test of the large build finds it.
 * Read-error bits and the progress of stage C are not checked.
 
 Shared bin unit
 ---------------
 
 The harness (``formal/csw_bins_formal.sv``) instantiates csw_bins with two
-lanes, two banks, eight shared bins and a 64-bit data bus, so every RAM takes
-the flop path of the RAM wrapper. It keeps a reference value per set and bin
-(and per side bin): every entry taken on ``bank_*`` and every side update adds
-its weight, and a read returns the value and clears it. Three cycles after
-each read, ``rd_data`` must equal the reference value captured at the read.
+lanes, two banks, eight shared bins and a 64-bit data bus. The proofs set
+``PRIV_WIDTH`` to 2 and ``BIN_WIDTH`` to 6, for these reasons:
+
+* Bins are 6 bits wide, so the clamp limits are -32 and 31. Weights are 4
+  bits wide (-8 to 7), which is ``MERGE_WIDTH`` with two lanes.
+* Five updates of one bin in consecutive cycles reach a limit from 0. Five
+  is also the number of cycles in which a bin's value is forwarded (add,
+  write and last-write registers), so a clamped sum is forwarded to the next
+  update within the proof.
+* The carry-select add splits the 7-bit sum into parts of 2, 2 and 3 bits,
+  and the 4-bit weight fills the low and middle parts, as the 32-bit weight
+  fills the two 16-bit parts in the large build.
+* Each RAM holds four 6-bit words and takes the flop path of the RAM
+  wrapper.
+
+Reference and chains
+~~~~~~~~~~~~~~~~~~~~
+
+The harness keeps a reference value per set and bin and per side bin. Every
+entry taken on ``bank_*`` and every side update adds its weight with the
+clamp of the specification (a sum outside the bin range takes the nearer
+limit), and a read returns the value and clears it. A reference flag per set
+is set by any update of the set that clamps and cleared by its release.
+
+Each update in a bank pipeline carries the reference value of its bin before
+and after it. For every bin, the chain starts from the stored word (0 if a
+readout clear of the bin is in flight) and runs through the updates in
+flight from the oldest. Each must start from the value that the one before
+it left, and the youngest must leave the reference value. This is the
+per-bin account that makes the proof inductive, and it holds for updates to
+one bin at every spacing, back to back included.
 
 Properties
 ~~~~~~~~~~
 
-======================  ==================================================  =======
-Property                Meaning                                             Task
-======================  ==================================================  =======
-``assert_read_valid``   ``rd_data_valid`` follows ``rd_valid`` by exactly   value
-                        three cycles
-``assert_read_value``   a read returns the sum of the set's updates to the  value
-                        bin since it was last read (0 after init)
-``assert_drained``      ``set_drained`` is high only after every bank has   value
-                        taken the set's marker
-``assert_no_clamp``     no overflow flag within the proof                   value
-``cover_read``          a read returns a bin that holds updates             reach
-======================  ==================================================  =======
+==============================  ==================================================
+Property                        Meaning
+==============================  ==================================================
+``assert_read_value``           a read returns the clamped sum of the set's
+                                updates to the bin since it was last read (0
+                                after init), so the bin is cleared by the read
+``assert_read_valid``           ``rd_data_valid`` follows ``rd_valid`` by exactly
+                                three cycles
+``assert_chains``               every cycle after init, the chain of every bin
+                                and side bin holds as above
+``assert_operands``             an update in flight leaves the clamped sum of the
+                                value before it and its weight, the add stage
+                                starts from the value before it (from the RAM or
+                                any forwarding path), and the write stage writes
+                                that sum and flags a clamp exactly when the
+                                reference clamps
+``assert_overflow_reported``    once a set is drained, its overflow flag equals
+                                the reference flag
+``assert_overflow_sticky``      an overflow flag stays set until its set is
+                                released or the unit is reset
+``assert_flags``                every cycle, the reference flag equals the
+                                unit's flag or a clamp still in flight
+``assert_drained``              ``set_drained`` is high only after every bank has
+                                taken the set's marker
+``assert_readout``,             supporting invariants: the word of a read in
+``assert_readout_pipe``,        flight equals the expected value at the RAM and
+``assert_readout_valid``,       at the read register, the readout delay matches
+``assert_order``,               the expected reads, a bank holds an update or
+``assert_init``                 marker of a set only while the set is open or
+                                behind its marker and never during its readout,
+                                and until init is done nothing has entered and
+                                the words below the init address are clear
+==============================  ==================================================
+
+All of them are proved in one task. The harness can also prove them in four
+groups with the earlier groups assumed (``CHECK`` and ``ASSUME``), which we
+used while writing the invariants.
+
+The cover task reaches updates to one bin 1, 2, 3, 4 and 5 cycles apart (the
+last one meets the RAM and no forwarding path), a read of a bin that holds
+updates, a read of a clamped bin of a flagged set, and a read of a bin of one
+set while an update to the same bin of the other set is in the pipeline.
+
+Readout and accumulation meet only in that last way. A set is read only once
+it is drained, and it takes no entry until it is released, so an update
+arriving around a readout belongs to the other set and is counted there
+exactly once (``assert_chains``).
 
 Input rules
 ~~~~~~~~~~~
 
 * Reset is asserted in the first cycle and may return in any later cycle.
-* Weights are -1, 0 and +1, so no bin reaches the clamp, and the reference
-  values are 8 bits wide.
+* Weights are free.
 * A bank takes no entry or marker of a set after its marker of that set,
   until the set is released. A side update comes only after ``init_done``
   and before any bank has taken its set's marker.
 * A read or a release addresses a set with ``set_drained`` high, and a read
   of the side bins addresses bin 0 or 1.
-* Entries may arrive in any cycle on any bank, so every spacing of updates
-  to one bin, back to back included, is within the proof.
+* Entries may arrive in any cycle on any bank.
 
 Results
 ~~~~~~~
 
-=======  ============  =====  ===========  ==============
-Task     Engine        Depth  Run time     Result
-=======  ============  =====  ===========  ==============
-value    abc bmc3      19     about 3 min  pass (bounded)
-reach    smtbmc yices  20     about 15 s   reached
-=======  ============  =====  ===========  ==============
+=======  ================  ==============  ===========  ==================
+Task     Engine            Depth           Run time     Result
+=======  ================  ==============  ===========  ==================
+prove    smtbmc bitwuzla   k-induction, 4  about 40 s   pass (unbounded)
+reach    smtbmc yices      28              about 50 s   all covers reached
+=======  ================  ==============  ===========  ==================
 
-Reset and the clear of four addresses take the first five cycles. The
-earliest read of a drained set is in cycle 12 and its data in cycle 15, so
-depth 19 covers a job of up to about seven cycles of entries followed by
-reads of its bins. The reach task shows such a read within depth 20.
+Run times are from ``make formal-csw_bins.prove`` and
+``make formal-csw_bins.reach`` on commit 8581f61, run together with the
+conflict tasks four at a time on a machine that other jobs kept busy. The covers are reached at steps 7 to 11 (the five
+spacings), 13 (a read beside an update of the other set), 15 (a read of a bin
+with updates) and 18 (a read of a clamped bin).
+
+With yices the induction step of the whole task did not finish within five
+minutes, while bitwuzla proves it in seconds. Two deliberate faults in a
+copy of ``csw_bins_bank.v`` (no last-write forwarding, and no clamp) each
+made the prove task fail on ``assert_operands`` within a few seconds.
 
 What is left out
 ~~~~~~~~~~~~~~~~
 
-* No unbounded proof. Clamping, the overflow and read-error flags, and the
-  combination of accumulation into one set with readout of the other over
-  more than one job are not reached within the depth.
+* The proof covers a one-word read bus. The group select of wider buses and
+  the 48-bit datapath run only in simulation, in the unit tests and the wide
+  harness below.
+* Read-error flags are not checked.
 
 Joint bin path
 --------------
@@ -620,11 +720,17 @@ when the count is not zero.
   and the lanes and pipeline tasks no longer passed.
 * ``formal/csw_conflict_sim_tb.sv`` drives twenty conflict harnesses, one per
   set and account, on the same inputs, with weights from -3 to 3, full-scale
-  weights, pairs that cancel and ``bank_ready`` from 10% to 100%.
+  weights, pairs that cancel and ``bank_ready`` from 10% to 100%. Twenty more
+  at the narrow widths of the proofs take random 3-bit weights on the same
+  beats.
 * ``formal/csw_bins_sim_tb.sv`` runs jobs in alternate sets with markers at
   random times per bank, reads every bin and side bin of each drained set
   (sometimes a bin twice) while the other set accumulates, then releases it,
-  with a reset half way. Its reference values are 24 bits wide.
+  with a reset half way. It drives the narrow harness of the proofs, where a
+  job leans up, down or neither so that bins reach both limits, and a second
+  harness with 48-bit bins and full-scale 26-bit weights on the same control
+  inputs. The test fails unless more than ten reads return a clamped bin
+  (247 in the run with seed 21).
 * ``formal/csw_joint_sim_tb.sv`` runs 50,000 cycles of jobs of 0 to 60 beats
   on either path, with weights of one sign per job, bins drawn from a range
   that changes every 1,000 cycles so that some bins clamp, and a reset half

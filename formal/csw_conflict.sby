@@ -7,6 +7,7 @@ side
 ledger
 queues
 account
+total
 
 [options]
 order: mode prove
@@ -25,6 +26,8 @@ queues: mode prove
 queues: depth 2
 account: mode bmc
 account: depth 8
+total: mode prove
+total: depth 2
 multiclock off
 timeout 300
 
@@ -37,6 +40,7 @@ side: smtbmc bitwuzla
 ledger: smtbmc bitwuzla
 queues: smtbmc bitwuzla
 account: abc bmc3
+total: smtbmc bitwuzla
 
 [script]
 order: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=0 -G PRIV_WIDTH=2
@@ -47,6 +51,7 @@ side: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflic
 ledger: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=16 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
 queues: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ACCOUNT=32 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
 account: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G CHECK_ORDER=0 -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=4
+total: read_slang -D FORMAL -I include csw_skid.v csw_conflict_tree.v csw_conflict_queue.v csw_conflict.v csw_conflict_formal.sv --top csw_conflict_formal -G PRIV_WIDTH=2 -G ACCOUNT_WIDTH=2
 prep -top csw_conflict_formal
 memory_map
 opt -fast

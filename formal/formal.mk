@@ -5,7 +5,7 @@ FORMAL_DIR = $(BUILD)/formal
 FORMAL_RUNS_PRIVATE := csw_private.pipeline csw_private.lanes csw_private.stages csw_private.tree \
   csw_private.total csw_private.job csw_private.reach
 FORMAL_RUNS_CONFLICT := csw_conflict.order csw_conflict.skid csw_conflict.b csw_conflict.c \
-  csw_conflict.side csw_conflict.account
+  csw_conflict.side csw_conflict.account csw_conflict.total
 FORMAL_RUNS_BINS := csw_bins.prove csw_bins.reach
 FORMAL_RUNS_JOINT := csw_joint.sums csw_joint.reach
 FORMAL_RUNS_FETCH := csw_fetch.walk csw_fetch.issue csw_fetch.groups csw_fetch.reach
