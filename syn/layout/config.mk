@@ -22,6 +22,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # Hold is repaired to a 20 ps margin, because routing takes back a few
 # picoseconds of the margin that placement leaves.
 export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))hold.tcl
 
 # FLOORPLAN
 export CORE_UTILIZATION ?= 40
