@@ -332,25 +332,25 @@ Results
 =======  ================  ==============  ===========  =================
 Task     Engine            Depth           Run time     Result
 =======  ================  ==============  ===========  =================
-order    smtbmc bitwuzla   k-induction, 2  about 60 s   pass (unbounded)
-skid     smtbmc bitwuzla   k-induction, 2  about 60 s   pass (unbounded)
-b        smtbmc bitwuzla   k-induction, 2  about 70 s   pass (unbounded)
-c        smtbmc bitwuzla   k-induction, 2  about 70 s   pass (unbounded)
-side     smtbmc bitwuzla   k-induction, 2  about 70 s   pass (unbounded)
-account  abc bmc3          8               about 85 s   pass (bounded)
-total    smtbmc bitwuzla   k-induction, 2  about 70 s   pass (unbounded,
+order    smtbmc bitwuzla   k-induction, 2  about 40 s   pass (unbounded)
+skid     smtbmc bitwuzla   k-induction, 2  about 35 s   pass (unbounded)
+b        smtbmc bitwuzla   k-induction, 2  about 25 s   pass (unbounded)
+c        smtbmc bitwuzla   k-induction, 2  about 40 s   pass (unbounded)
+side     smtbmc bitwuzla   k-induction, 2  about 30 s   pass (unbounded)
+account  abc bmc3          8               about 45 s   pass (bounded)
+total    smtbmc bitwuzla   k-induction, 2  about 55 s   pass (unbounded,
                                                         modulo 4)
 ledger   smtbmc bitwuzla   k-induction, 2  over 5 min   undecided
 queues   smtbmc bitwuzla   k-induction, 2  over 5 min   undecided
 =======  ================  ==============  ===========  =================
 
 Run times are from the ``make formal-csw_conflict.TASK`` targets of commit
-8581f61 (total alone, on the working tree of the commit that adds it), four
-at a time, on a machine that other jobs kept busy. The order
-properties and the accounts of the skid buffer, stages B and C and the side
-output are proved for every reachable state. With yices the same tasks took
-three to four and a half minutes under that load (c came within 30 s of the
-time-out), and with bitwuzla about a minute.
+954d9d4, run with the shared bin tasks four at a time on a machine that
+other jobs kept busy. The order properties and the accounts of the skid
+buffer, stages B and C and the side output are proved for every reachable
+state. On the same machine under a heavier load, the order to side tasks
+took three to four and a half minutes with yices (c came within 30 s of the
+time-out), and about a minute with bitwuzla.
 
 The total task proves every property of the harness in one task (order
 group, supporting invariants, every stage account, the ledger, the queue
@@ -374,7 +374,7 @@ five minutes either. The 4-bit ledger and queues tasks run with
 ``acc_ready`` rises two cycles after reset and a beat without conflict
 reaches a bank output four cycles after it is accepted, so depth 8 covers
 one or two beats from input to bank output and never fills a queue. The last
-step alone took about 65 s at these widths. With bitwuzla the account task
+step alone took 30 to 65 s at these widths. With bitwuzla the account task
 reached depth 8 in about 40 s and depth 9 in about four and a half minutes,
 too close to the time-out to keep.
 
@@ -496,12 +496,12 @@ Results
 =======  ================  ==============  ===========  ==================
 Task     Engine            Depth           Run time     Result
 =======  ================  ==============  ===========  ==================
-prove    smtbmc bitwuzla   k-induction, 4  about 40 s   pass (unbounded)
-reach    smtbmc yices      28              about 50 s   all covers reached
+prove    smtbmc bitwuzla   k-induction, 4  about 20 s   pass (unbounded)
+reach    smtbmc yices      28              about 35 s   all covers reached
 =======  ================  ==============  ===========  ==================
 
 Run times are from ``make formal-csw_bins.prove`` and
-``make formal-csw_bins.reach`` on commit 8581f61, run together with the
+``make formal-csw_bins.reach`` on commit 954d9d4, run together with the
 conflict tasks four at a time on a machine that other jobs kept busy. The covers are reached at steps 7 to 11 (the five
 spacings), 13 (a read beside an update of the other set), 15 (a read of a bin
 with updates) and 18 (a read of a clamped bin).
