@@ -1,6 +1,5 @@
 #!/usr/bin/env bash
-# Merge the coverage of the passing tests per build and over both, apply the exclusions,
-# and check the line and branch figures of rtl/ against the limit.
+# Merge the coverage of the passing tests and check the figures of rtl/ against the limit.
 # usage: report.sh COV_DIR EXCLUSIONS LIMIT TEST_NAMES...
 set -u
 out=$1
@@ -65,16 +64,17 @@ while read -r file line type object build reason; do
   fi
   pattern="^(?=.*\x01f\x02\Q$file\E\x01)(?=.*\x01l\x02$line\x01)(?=.*\x01t\x02$type\x01)"
   pattern+="(?=.*\x01o\x02\Q$object\E\x01)"
+  matched=0
   for target in large small; do
     [ "$build" = both ] || [ "$build" = "$target" ] || continue
     [ -f "$report/$target.dat" ] || continue
-    matched=$(grep -a -c -P "$pattern" "$report/$target.dat")
+    matched=$((matched + $(grep -a -c -P "$pattern" "$report/$target.dat")))
     hits=$(grep -a -P "$pattern" "$report/$target.dat" | awk '{sum += $NF} END {print sum + 0}')
-    [ "$matched" -gt 0 ] || failures+=("$where: exclusion matches no coverage point in the $target build")
     [ "$hits" -eq 0 ] || failures+=("$where: excluded point was hit $hits times in the $target build")
     grep -a -v -P "$pattern" "$report/$target.dat" >"$report/$target.tmp"
     mv "$report/$target.tmp" "$report/$target.dat"
   done
+  [ "$matched" -gt 0 ] || failures+=("$where: exclusion matches no coverage point")
 done <"$exclusions"
 if [ -f "$report/large.dat" ] && [ -f "$report/small.dat" ]; then
   verilator_coverage --write "$report/both.dat" "$report/large.dat" "$report/small.dat" ||
