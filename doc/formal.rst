@@ -218,8 +218,8 @@ What is left out
 
 * The output FIFO account and the ledger are not proved for every state.
   Their induction steps add and cancel sums of up to 16 terms. bitwuzla did
-  not finish them in five minutes, and yices and z3 had no result on the
-  ledger after four. The ledger
+  not finish them in five minutes, nor did property directed reachability
+  (abc pdr), and yices and z3 had no result on the ledger after four. The ledger
   does follow from the two flows proved in the stages task by adding the
   update of every account, but that sum is not checked by the tool. So the
   total balance is proved only to depth 10, which does not reach a threshold
@@ -229,7 +229,11 @@ What is left out
   marker leaving in step 17.
 * ``assert_progress`` states 16 cycles. Depth 16 allows waits of about ten
   cycles, and the simulation below saw at most 11, so the bound is checked
-  but never approached in the proof. It is not proved for every state.
+  but never approached in the proof. It is not proved for every state. The
+  bound checker of the unit asserts the same rule at full size, with a bound
+  of ``PRIV_BINS/2 + 16`` cycles, in every unit and top-level test. The 26
+  private unit tests and the hist-private, hist-sweep and hot-bin tests of
+  both builds pass with it.
 * The accounts compare sums, so two errors on one bin in one cycle that
   cancel (a value lost on one lane and the same value doubled on the other)
   would not show.
