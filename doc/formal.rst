@@ -219,13 +219,13 @@ What is left out
 * The output FIFO account and the ledger are not proved for every state.
   Their induction steps add and cancel sums of up to 16 terms. bitwuzla did
   not finish them in five minutes, nor did property directed reachability
-  (abc pdr), and yices and z3 had no result on the ledger after four. The ledger
-  does follow from the two flows proved in the stages task by adding the
-  update of every account, but that sum is not checked by the tool. So the
-  total balance is proved only to depth 10, which does not reach a threshold
-  flush leaving the unit.
+  (abc pdr), and yices and z3 had no result on the ledger after four. The
+  ledger does follow from the two flows proved in the stages task by adding
+  the update of every account, but that sum is not checked by the tool. So
+  the total balance is proved only to depth 10, which does not reach a
+  threshold flush leaving the unit.
 * Job completion is bounded at depth 16. It does not reach the marker of a
-  job whose threshold crossing raced a sweep flush; the reach task shows that
+  job whose threshold crossing raced a sweep flush. The reach task shows that
   marker leaving in step 17.
 * ``assert_progress`` states 16 cycles. Depth 16 allows waits of about ten
   cycles, and the simulation below saw at most 11, so the bound is checked
