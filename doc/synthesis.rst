@@ -17,15 +17,18 @@ block and for every unit alone.
 Item                       Value
 =========================  ====================================================
 Clock ``clk``              2,604 ps, 40 ps uncertainty
-Input delay                781 ps maximum, 20 ps minimum, on every input
+Input delay                781 ps maximum, 20 ps minimum, on every input but
+                           ``clk``
 Output delay               781 ps maximum, 20 ps minimum, on every output
-``rst_n``                  not timed in synthesis, timed like the other inputs
-                           in layout (``CSW_TIME_RESET=1``)
+Timing exception           ``rst_n`` not timed in synthesis, timed like the
+                           other inputs in layout (``CSW_TIME_RESET=1``)
 =========================  ====================================================
 
 The reset net is not buffered before placement, so synthesis times data pins
-only. A unit built alone sees the same 30% input and output budget on its
-ports, which is pessimistic where its neighbour drives the port from a
+only. The layout config sets ``CSW_TIME_RESET``, so every routed unit is
+signed off with ``rst_n`` timed at both corners. There is no false path or
+multicycle path. A unit built alone sees the same 30% input and output budget
+on its ports, which is pessimistic where its neighbour drives the port from a
 register.
 
 Running it
@@ -35,9 +38,20 @@ Running it
 * ``make synth SYNTH_UNITS="csw_bins csw_out" SYNTH_BUILDS=large`` builds each
   named unit alone, with the parameters the top level gives it in that build.
   The unit's sub-modules are found in ``rtl/`` by file name.
-* ``make pnr PNR_UNITS=csw_fetch PNR_BUILD=large`` synthesizes a unit, lays it
-  out with the stock OpenROAD flow scripts, times it at both corners, checks
-  the routing and proves the routed netlist equal to the RTL.
+* ``make pnr`` lays out every run of ``PNR_RUNS``. A run is named
+  ``<unit>.<build>`` (``csw_fetch.large``). By default these are the seven
+  units in both builds, plus ``PNR_EXTRA_RUNS`` and minus
+  ``PNR_EXCLUDED_RUNS``, which ``syn/layout/runs.mk`` sets together with
+  the parameter sets of any reduced-size run. Each run synthesizes its unit
+  alone, lays it out with the stock OpenROAD flow scripts, times it at both
+  corners, checks the routing and proves the routed netlist equal to the RTL.
+  The target prints one line a run and fails when any run failed or left no
+  result.
+* ``make pnr PNR_RUNS="csw_fetch.large csw_out.small"`` lays out only the
+  named runs.
+* ``PNR_JOBS`` runs go at once, by default half the cores and at most one per
+  4 GB of free memory, and each run's flow gets ``PNR_CORES`` threads, by
+  default the cores divided by ``PNR_JOBS``.
 
 Reports go to ``build/synth/<build>/`` or ``build/synth/units/<unit>.<build>/``
 (``timing.rpt`` with the 20 worst paths cell by cell, ``endpoints.rpt`` with
@@ -47,6 +61,12 @@ and macro count and the five worst paths, and fails on a negative slack or a
 missing report. Every slack is taken at the constrained period, with ideal
 clocks and wire loads by fan-out, before any buffering by the layout, so a
 net with a large fan-out looks slower than it will be after layout.
+
+A layout run leaves ``build/pnr/<run>/`` with the flow's own folders,
+``result`` (the line the summary prints), ``check.log`` (router DRC count,
+unrouted nets, and setup and hold slack per corner, from
+``syn/layout/check.sh``), ``signoff.log`` and ``equiv.log``. A missing
+report or a figure that cannot be read fails the run.
 
 Unit results
 ------------
