@@ -368,11 +368,12 @@ unbounded, so the total balance modulo 16 is proved only to depth 8. With
 yices the ledger and queues tasks had not finished after five minutes with
 the order group in the task, or after ten with it assumed. Bitwuzla timed out
 on both at 15 minutes with the order group in the task, and had not finished
-after ten with it assumed. Run alone with bitwuzla, the ledger closes with 1-, 2-
-and 3-bit balances in about 75, 55 and 220 s, and the queue accounts in about
-90, 90 and 330 s. What the solvers cannot do in time is the 4-bit arithmetic
-of the sums. The total task with 3- and 4-bit balances had not finished after
-five minutes either. The 4-bit ledger and queues tasks run with
+after ten with it assumed. With bitwuzla outside ``make``, the ledger closes
+with 1-, 2- and 3-bit balances in about 75, 55 and 220 s, and the queue
+accounts in about 90, 90 and 330 s. What the solvers cannot do in time is
+the 4-bit arithmetic of the sums. The total task closes with 3-bit balances
+in about 9.5 minutes, past the time-out, and timed out at 15 minutes with
+4-bit balances. The 4-bit ledger and queues tasks run with
 ``make formal-extra`` and fail by time-out.
 
 ``acc_ready`` rises two cycles after reset and a beat without conflict
