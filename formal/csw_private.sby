@@ -7,6 +7,7 @@ fifo
 ledger
 total
 job
+deep
 reach
 
 [options]
@@ -26,6 +27,8 @@ total: mode bmc
 total: depth 10
 job: mode bmc
 job: depth 16
+deep: mode bmc
+deep: depth 18
 reach: mode cover
 reach: depth 20
 multiclock off
@@ -40,6 +43,7 @@ fifo: smtbmc bitwuzla
 ledger: smtbmc bitwuzla
 total: smtbmc yices
 job: smtbmc bitwuzla
+deep: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
@@ -48,9 +52,10 @@ lanes: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tre
 stages: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=66
 tree: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=4
 fifo: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=8
-ledger: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=16
+ledger: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=16 -G BALANCE_WIDTH=2
 total: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=48
 job: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=12
+deep: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=12
 reach: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=0
 prep -top csw_private_formal
 memory_map

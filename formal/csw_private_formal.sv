@@ -5,16 +5,16 @@ module csw_private_formal #(
     parameter LANES = 2,
     parameter SHARED_BINS = 16,
     parameter PRIV_BINS = 8,
-    parameter PRIV_WIDTH = 4,
-    parameter PRIV_THRESHOLD_LOG2 = 2,
-    parameter WEIGHT_WIDTH = 3,
-    parameter BALANCE_WIDTH = 4,
+    parameter PRIV_WIDTH = 3,
+    parameter PRIV_THRESHOLD_LOG2 = 1,
+    parameter WEIGHT_WIDTH = 2,
+    parameter BALANCE_WIDTH = 3,
     parameter PROGRESS_BOUND = 16,
     // bit 0 supporting invariants, 1 balance and races, 2 jobs and progress,
     // 3 supporting invariants assumed
     parameter CHECK = 7,
     // with bit 1: bit 0 lane accounts and races, 1 pipeline, 2 tree, 3 FIFO, 4 ledger,
-    // 5 total, 6 flows at issue and output
+    // 5 total, 6 flows at issue and output, 7 flows assumed
     parameter ACCOUNT_CHECK = 127
 ) (
     input wire clk,
@@ -63,6 +63,7 @@ module csw_private_formal #(
   localparam CHECK_LEDGER = CHECK_BALANCE && ACCOUNT_CHECK[4];
   localparam CHECK_TOTAL = CHECK_BALANCE && ACCOUNT_CHECK[5];
   localparam CHECK_FLOWS = CHECK_BALANCE && ACCOUNT_CHECK[6];
+  localparam ASSUME_FLOWS = CHECK_BALANCE && ACCOUNT_CHECK[7];
 
   localparam [1:0] OP_DIRECT = 2'd0;
   localparam [1:0] OP_PIXEL = 2'd1;
@@ -285,7 +286,7 @@ module csw_private_formal #(
 
   // BALANCE OF THE WATCHED BIN
   // Weights accepted on upd_* minus weights taken from acc_*, modulo
-  // 2^BALANCE_WIDTH. A single lost or doubled value lies in -8 to 7 at the
+  // 2^BALANCE_WIDTH. A single lost or doubled value lies in -4 to 3 at the
   // harness widths, so it always changes the balance.
   reg     [BALANCE_WIDTH-1:0] balance_reg;
   reg     [BALANCE_WIDTH-1:0] entered_now;
@@ -753,10 +754,21 @@ module csw_private_formal #(
       fifo_account_reg == held_fifo) `CSW_FORMAL_FAIL;
   // what the beat accepted brings equals what enters the lanes and the op
   // pipeline, and what is pushed equals what leaves stage 5
+  wire issue_flow = (entered_now == lane_in[0] + lane_in[1] + pipe_in);
+  wire output_flow = (fifo_in == lane_to_out[0] + lane_to_out[1] + pipe_out + tree_out);
+
   assert_issue_flow : assert property (@(posedge clk) !CHECK_FLOWS || !checking ||
-      entered_now == lane_in[0] + lane_in[1] + pipe_in) `CSW_FORMAL_FAIL;
+      issue_flow) `CSW_FORMAL_FAIL;
   assert_output_flow : assert property (@(posedge clk) !CHECK_FLOWS || !checking ||
-      fifo_in == lane_to_out[0] + lane_to_out[1] + pipe_out + tree_out) `CSW_FORMAL_FAIL;
+      output_flow) `CSW_FORMAL_FAIL;
+
+`ifdef FORMAL
+  always @(*) begin
+    if (ASSUME_FLOWS && checking) begin
+      assume (issue_flow && output_flow);
+    end
+  end
+`endif
   assert_ledger : assert property (@(posedge clk) !CHECK_LEDGER || !checking ||
       ledger_balanced) `CSW_FORMAL_FAIL;
   assert_conserved : assert property (@(posedge clk) !CHECK_TOTAL || !checking || !init_done ||

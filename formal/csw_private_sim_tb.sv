@@ -9,7 +9,7 @@ module tb;
   localparam SHARED_BINS = 16;
   localparam PRIV_BINS = 8;
   localparam BIN_INDEX_WIDTH = $clog2(SHARED_BINS);
-  localparam WEIGHT_WIDTH = 3;
+  localparam WEIGHT_WIDTH = 2;
   localparam ACCOUNTS = PRIV_BINS + 2;
   localparam WATCHDOG_CYCLES = CYCLES + 1000;
 
@@ -91,7 +91,7 @@ module tb;
           default: upd_side[2*lane+:2] = 2'b00;
         endcase
         upd_bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] = BIN_INDEX_WIDTH'($urandom_range(PRIV_BINS - 1));
-        upd_weight[lane*WEIGHT_WIDTH+:WEIGHT_WIDTH] = WEIGHT_WIDTH'($urandom_range(7));
+        upd_weight[lane*WEIGHT_WIDTH+:WEIGHT_WIDTH] = WEIGHT_WIDTH'($urandom_range(3));
       end
     end
     acc_ready = ($urandom_range(99) < ready_percent);

@@ -3,7 +3,7 @@
 
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_RUNS_PRIVATE := csw_private.pipeline csw_private.lanes csw_private.stages csw_private.tree \
-  csw_private.total csw_private.job csw_private.reach
+  csw_private.fifo csw_private.ledger csw_private.total csw_private.job csw_private.reach
 FORMAL_RUNS_CONFLICT := csw_conflict.order csw_conflict.skid csw_conflict.b csw_conflict.c \
   csw_conflict.side csw_conflict.account csw_conflict.total
 FORMAL_RUNS_BINS := csw_bins.prove csw_bins.reach
@@ -12,10 +12,12 @@ FORMAL_RUNS_FETCH := csw_fetch.walk csw_fetch.issue csw_fetch.groups csw_fetch.r
 FORMAL_RUNS := $(FORMAL_RUNS_PRIVATE) $(FORMAL_RUNS_CONFLICT) $(FORMAL_RUNS_BINS)
 FORMAL_RUNS += $(FORMAL_RUNS_JOINT) $(FORMAL_RUNS_FETCH)
 # Outside the target: runs that did not finish within their time-out.
-FORMAL_EXTRA_RUNS := csw_private.fifo csw_private.ledger csw_conflict.ledger csw_conflict.queues
+FORMAL_EXTRA_RUNS := csw_conflict.ledger csw_conflict.queues
 # Also outside: the joint run deep enough for a clamp, which does not finish, and the
 # strict burst rule after a read error, which fails on a known gap of the fetch unit.
 FORMAL_EXTRA_RUNS += csw_joint.deep csw_fetch.strict
+# And the private job run to depth 18, which passes but too close to the time-out.
+FORMAL_EXTRA_RUNS += csw_private.deep
 
 .PHONY: formal formal-extra formal-%
 
