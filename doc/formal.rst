@@ -11,7 +11,7 @@ proves, so the same file runs unchanged in the simulator.
 Harness                                Unit and size
 =====================================  ==========================================
 ``formal/csw_private_formal.sv``       csw_private, 2 lanes, 8 private bins,
-                                       16 shared bins, 4-bit private values
+                                       16 shared bins, 3-bit private values
 ``formal/csw_conflict_formal.sv``      csw_conflict, 2 lanes, 2 banks, 8 shared
                                        bins, 3-bit update weights
 ``formal/csw_bins_formal.sv``          csw_bins, 2 lanes, 2 banks, 8 shared bins,
@@ -41,17 +41,17 @@ through the unit's parameters:
 =======================  ========  ======  ====================================
 Parameter                Harness   Unit    Effect in the harness
 =======================  ========  ======  ====================================
-``PRIV_WIDTH``           4         24      private bins hold -8 to 7
-``PRIV_THRESHOLD_LOG2``  2         22      a bin is flushed once it leaves -4 to 3
-``WEIGHT_WIDTH``         3         17      weights are -4 to 3, every value free
-``UPDATE_WIDTH``         5         28      derived, ``PRIV_WIDTH`` plus 1
+``PRIV_WIDTH``           3         24      private bins hold -4 to 3
+``PRIV_THRESHOLD_LOG2``  1         22      a bin is flushed once it leaves -2 to 1
+``WEIGHT_WIDTH``         2         17      weights are -2 to 1, every value free
+``UPDATE_WIDTH``         4         28      derived, ``PRIV_WIDTH`` plus 1
 =======================  ========  ======  ====================================
 
 We chose these widths so that every kind of flush happens within a few
 cycles. The threshold bit sits just below the top bit, as in the unit, and
 the weight has one bit more than the threshold bit's index, the widest the
 threshold test allows. Two updates of one bin can therefore cross the
-threshold (3 and 1, or -4 and -1), and the reach task finds a crossing in
+threshold (1 and 1, or -2 and -1), and the reach task finds a crossing in
 step 9, four cycles after the clear. With the sweep period held to 0 to 3, a
 sweep pass starts at most three cycles after a private job's context
 arrives, and again every period. The shared bin clamp belongs to the shared bin
@@ -60,9 +60,10 @@ unit and is not part of this harness.
 One bin is watched, picked freely at the start of the proof and then fixed
 (``watch_bin``), so a proof covers every bin. The accounts are the eight
 private bins and the two side bins (8 for underflow, 9 for overflow). Each
-account is 4 bits wide and compared modulo 16. A single lost or doubled value
-is -8 to 7, so it always shows. Histogram counts are weights of 1, one case
-of the free weights.
+account is 3 bits wide and compared modulo 8. A single lost or doubled value
+is -4 to 3, so it always shows. Histogram counts are weights of 1, one case
+of the free weights. We first ran the harness at 4-bit values and 4-bit
+accounts, where the FIFO account and the ledger did not close (see below).
 
 Accounts
 ~~~~~~~~
@@ -130,7 +131,7 @@ job task:
   applied, equal the array word, so the forwarded value of stage 2 is the
   array word with the write of stage 3 applied;
 * ``assert_range``, ``assert_flush_range``: stored values and values in
-  flight to the array lie in -4 to 3, and flush sums fit ``UPDATE_WIDTH``;
+  flight to the array lie in -2 to 1, and flush sums fit ``UPDATE_WIDTH``;
 * ``assert_fifo``: FIFO pointers agree with the level, and the credits never
   overbook the FIFO;
 * ``assert_end_held``: during an end flush the marker is held at the input.
@@ -158,37 +159,45 @@ Results
 =========  ===============  ===============  ============  =======================
 Task       Engine           Depth            Run time      Result
 =========  ===============  ===============  ============  =======================
-pipeline   smtbmc yices     k-induction, 2   about 16 s    pass (unbounded)
-lanes      smtbmc bitwuzla  k-induction, 2   about 49 s    pass (unbounded)
-stages     smtbmc bitwuzla  k-induction, 2   about 27 s    pass (unbounded)
-tree       smtbmc yices     k-induction, 2   about 13 s    pass (unbounded)
-total      smtbmc yices     10               about 74 s    pass (bounded)
-job        smtbmc bitwuzla  16               about 44 s    pass (bounded)
-reach      smtbmc yices     20               about 21 s    all five reached
-fifo       smtbmc bitwuzla  k-induction, 2   over 5 min    undecided
-ledger     smtbmc bitwuzla  k-induction, 2   over 5 min    undecided
+pipeline   smtbmc yices     k-induction, 2   about 12 s    pass (unbounded)
+lanes      smtbmc bitwuzla  k-induction, 2   about 18 s    pass (unbounded)
+stages     smtbmc bitwuzla  k-induction, 2   about 13 s    pass (unbounded)
+tree       smtbmc yices     k-induction, 2   about 10 s    pass (unbounded)
+fifo       smtbmc bitwuzla  k-induction, 2   about 43 s    pass (unbounded)
+ledger     smtbmc bitwuzla  k-induction, 2   about 18 s    pass (unbounded)
+total      smtbmc yices     10               about 53 s    pass (bounded)
+job        smtbmc bitwuzla  16               about 25 s    pass (bounded)
+deep       smtbmc bitwuzla  18               about 128 s   pass (bounded)
+reach      smtbmc yices     20               about 16 s    all five reached
 =========  ===============  ===============  ============  =======================
 
 The run times were measured with ``make formal-csw_private.TASK`` on commit
-c126bbf, all nine tasks at once on eight cores that other jobs kept busy.
-The first seven tasks are in ``make formal``. The fifo and ledger tasks run
-with ``make formal-extra``, where their 300-second time-out makes them fail.
+1fcee62, all ten tasks at once on eight cores shared with other jobs. All but
+deep are in ``make formal``. The deep task runs with ``make formal-extra``,
+because it came within 75 s of the 300-second time-out (225 s) in an earlier
+run on busier cores.
 
-The pipeline, lanes, stages and tree tasks hold for every reachable state.
-The lane accounts and the race properties are proved with the supporting
-invariants assumed, and those invariants are proved in the pipeline task
-with nothing assumed. With yices the lane and op pipeline accounts had no
-result after three minutes, and bitwuzla proves them in under a minute.
+The first six tasks hold for every reachable state. The place accounts, the
+flows and the race properties are proved with the supporting invariants
+assumed, and those invariants are proved in the pipeline task with nothing
+assumed. The ledger task runs with 2-bit accounts. It relates only the
+harness's own accounts, moved by the two flows, and with 3-bit accounts its
+induction step did not finish within five minutes. At 4-bit values yices had
+no result on the lane and op pipeline accounts after three minutes, which is
+why those tasks use bitwuzla. Together the place accounts and the ledger
+give ``assert_conserved`` for every state (modulo 4, see below), because the
+places cover all that the unit holds. A task asserting all of them at once
+did not finish within five minutes, so that last step is not checked by the
+tool.
 
 Reset and the clear of the four private words take steps 0 to 4, so a
 bounded task of depth N covers N - 5 cycles of traffic. The total task, at
 depth 10, covers pixel ops, sweeps and the first threshold crossing at stage
-2, but not its flush leaving the unit. Step 10 had no result after three and
-a half minutes. The job task, at depth 16, covers a crossing that races a
-sweep flush of its word (step 9) and the end flush that follows it (step 11,
-``cover_race_end_flush``), but not the marker of that job leaving, which is
-step 17. With depth 17 the task passed in 136 s, and step 17 had no result
-after four minutes.
+2, but not its flush leaving the unit. Step 10 alone took over three
+minutes. The job task, at depth 16, covers a crossing that races a sweep flush
+of its word (step 9) and the end flush that follows it (step 11,
+``cover_race_end_flush``). The deep task, at depth 18, also covers the
+marker of that job leaving (step 17, ``cover_race_end``).
 
 Reached states
 ~~~~~~~~~~~~~~
@@ -207,7 +216,7 @@ Cover                       State                                               
                             that closes the job leaves the unit
 ==========================  ==================================================  ====
 
-In the trace of ``cover_race_end``, lane 1 adds 2 twice to bin 7, and the
+In the trace of ``cover_race_end``, lane 1 adds 1 twice to bin 7, and the
 second update crosses the threshold. A sweep flush of word 3 is issued one
 cycle behind it and reads the 0 that the crossing wrote. The marker arrives
 in the next cycle, the end flush covers word 2, and the marker leaves in
@@ -216,17 +225,11 @@ step 17.
 What is left out
 ~~~~~~~~~~~~~~~~
 
-* The output FIFO account and the ledger are not proved for every state.
-  Their induction steps add and cancel sums of up to 16 terms. bitwuzla did
-  not finish them in five minutes, nor did property directed reachability
-  (abc pdr), and yices and z3 had no result on the ledger after four. The
-  ledger does follow from the two flows proved in the stages task by adding
-  the update of every account, but that sum is not checked by the tool. So
-  the total balance is proved only to depth 10, which does not reach a
-  threshold flush leaving the unit.
-* Job completion is bounded at depth 16. It does not reach the marker of a
-  job whose threshold crossing raced a sweep flush. The reach task shows that
-  marker leaving in step 17.
+* The ledger is proved with 2-bit accounts, so modulo 4. A proof modulo 4
+  does not give one modulo 8, so an error of exactly 4 in the ledger would
+  not show, and ``assert_conserved`` follows for every state only modulo 4.
+  The place accounts and flows, where a lost or doubled value of the unit
+  would show, are proved modulo 8.
 * ``assert_progress`` states 16 cycles. Depth 16 allows waits of about ten
   cycles, and the simulation below saw at most 11, so the bound is checked
   but never approached in the proof. It is not proved for every state. The
@@ -234,6 +237,8 @@ What is left out
   of ``PRIV_BINS/2 + 16`` cycles, in every unit and top-level test. The 26
   private unit tests and the hist-private, hist-sweep and hot-bin tests of
   both builds pass with it.
+* Job completion, marker order and empty markers are bounded, at depth 16
+  in ``make formal`` and 18 outside it.
 * The accounts compare sums, so two errors on one bin in one cycle that
   cancel (a value lost on one lane and the same value doubled on the other)
   would not show.
@@ -713,16 +718,16 @@ property that fails is counted in the harness, and the testbench reports FAIL
 when the count is not zero.
 
 * ``formal/csw_private_sim_tb.sv`` drives ten private harnesses, one per
-  watched bin, with every property switched on, weights from -4 to 3, random
+  watched bin, with every property switched on, weights from -2 to 1, random
   resets, job pushes, markers and ``acc_ready`` from 10% to 100%. It requires
   markers to have left, a threshold crossing during a sweep pass and a sweep
-  race closed by the end flush. On seed 21 it saw 1,004 markers, 164
-  threshold flushes, 29 crossings during a sweep pass, 27 sweep races and 31
-  of them closed by the end flush, and the longest marker wait with
-  ``acc_ready`` high was 11 cycles. In a copy of the lane with the threshold
-  flush value dropped, ``assert_lane_accounts`` failed, and with the stage 5
-  flush left out of the forwarding ``assert_reads`` failed in simulation,
-  and the lanes and pipeline tasks no longer passed.
+  race closed by the end flush. On seed 21 it saw 692 markers, 88 threshold
+  flushes, 29 crossings during a sweep pass, 28 sweep races and 16 of them
+  closed by the end flush, and the longest marker wait with ``acc_ready``
+  high was 11 cycles. In a copy of the lane with the threshold flush value
+  dropped, ``assert_lane_accounts`` failed, and with the stage 5 flush left
+  out of the forwarding ``assert_reads`` failed in simulation, and the lanes
+  and pipeline tasks no longer passed.
 * ``formal/csw_conflict_sim_tb.sv`` drives twenty conflict harnesses, one per
   set and account, on the same inputs, with weights from -3 to 3, full-scale
   weights, pairs that cancel and ``bank_ready`` from 10% to 100%. Twenty more
