@@ -298,9 +298,8 @@ statements for the single events. The simulator prints no covergroup report,
 so each module also keeps its own counts and prints them at the end of
 simulation as ``CSW_COVER`` lines. Under Verilator the covergroups and cover
 properties land in the coverage database. The top-level tests pick both
-modules up with the other checkers. The unit tests compile only their own
-checker files, so the counts below come from unit runs with the cover files
-added to the file list.
+modules up with the other checkers, and the unit tests of csw_conflict and
+csw_private compile their own cover module.
 
 Conflict unit points:
 
