@@ -131,31 +131,62 @@ Earlier runs missed the clock in three places, each fixed in the RTL:
 Layout
 ------
 
-The layout runs unit by unit, because the large build is far past 40,000
-cells (csw_conflict alone has about 78,000 in the large build). One config
-(``syn/layout/config.mk``) and the SDC above serve every unit. It takes the
-synthesized netlist, times the corners ``WC`` and ``BC``, places the
-register files with a 2 um halo, and repairs hold to a 20 ps margin. A run
-passes when the router reports no DRC violation, every signal net is routed,
-no setup or hold slack is negative at either corner, and the routed netlist
-is proved equal to the RTL.
+The layout runs unit by unit, because both builds are far past 40,000 cells
+(the large build has about 234,000, csw_conflict alone about 84,000 of them).
+Each unit is synthesized alone with the parameters of its build, and the 30%
+port budgets of the SDC stand in for its neighbours. One config
+(``syn/layout/config.mk``) and the SDC above serve every unit. The flow times
+the corners ``WC`` and ``BC``, keeps a 2 um halo around the register files,
+and repairs hold to a 20 ps margin.
 
-============  =====  ========  =======  ========  =======  =====  ========  ===========
-Unit          Build  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
-============  =====  ========  =======  ========  =======  =====  ========  ===========
-csw_fetch     large  743.09    53.80    878.15    3.74     0      0         proved
-csw_index     large  1,000.08  81.52    1,416.73  15.68    0      0         proved
-csw_conflict  large  415.19    79.41    1,150.47  15.71    0      0         proved
-csw_out       large  204.86    74.19    751.42    13.67    0      0         proved
-csw_private   small  645.02    64.64    834.34    11.14    0      0         proved
-============  =====  ========  =======  ========  =======  =====  ========  ===========
+* Hold repair after the clock tree stopped at its default cap of 20% added
+  buffers in every unit, with thousands of ends still under the margin.
+  ``syn/layout/hold.tcl`` runs it again after the clock tree with a cap of
+  60%, and the new buffers are legalized there.
+* The large csw_private holds one register file a lane, 16 in all. The
+  macro placer left their pin edges in reach of about 1,000 router
+  violations on M4, so they are placed by the csw_bins grid described below.
 
-Each row was measured by ``make pnr PNR_UNITS=<unit> PNR_BUILD=<build>``,
-with slack in ps.
-The csw_conflict and csw_out rows were measured before the timing changes of
-those units named above, and have not been run again. csw_bins has a
-section of its own below. csw_regs and the large csw_private were not laid
-out.
+A run passes when the router reports no DRC violation, every signal net is
+routed, no setup or hold slack is negative at either corner, and the routed
+netlist is proved equal to the RTL. Slack is in ps.
+
+============  =====  ========  =======  ========  =======  =====  ========  ===========  ========
+Unit          Build  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence  Commit
+============  =====  ========  =======  ========  =======  =====  ========  ===========  ========
+csw_regs      large  544.45    76.78    784.88    17.10    0      0         proved       4d9fbbf
+csw_regs      small  538.60    77.98    774.99    16.84    0      0         proved       4d9fbbf
+csw_fetch     large  518.87    83.46    774.36    18.46    0      0         proved       4d9fbbf
+csw_fetch     small  611.73    84.71    817.57    19.16    0      0         proved       4d9fbbf
+csw_index     large  1,015.90  80.42    1,428.70  18.31    0      0         proved       4d9fbbf
+csw_index     small  1,090.28  83.00    1,464.73  18.98    0      0         proved       4d9fbbf
+csw_private   large  --        --       --        --       20     --        not run      4d9fbbf
+csw_private   small  652.39    74.86    836.99    14.39    0      0         proved       4d9fbbf
+csw_conflict  large  440.93    83.18    1,177.36  18.48    0      0         proved       4d9fbbf
+csw_conflict  small  788.44    82.46    1,316.31  19.03    0      0         proved       4d9fbbf
+csw_out       large  351.04    73.69    690.93    16.79    0      0         proved       4d9fbbf
+csw_out       small  631.40    63.14    829.60    17.73    0      0         proved       4d9fbbf
+============  =====  ========  =======  ========  =======  =====  ========  ===========  ========
+
+Every row above comes from one call on commit ``4d9fbbf``,
+``make pnr PNR_JOBS=3 PNR_CORES=2 PNR_RUNS="csw_private.large csw_conflict.large csw_regs.large csw_index.large csw_out.large csw_fetch.large csw_regs.small csw_conflict.small csw_private.small csw_index.small csw_out.small csw_fetch.small"``, which lays out the same runs as ``make pnr`` except those of
+csw_bins. Every run but the large csw_private passed.
+
+The large csw_private does not pass. On the csw_bins grid of that commit its
+register files stand back to back in pairs, and the router leaves 20
+violations on M4 at their pin edges (spacing, end of line and shorts).
+Extraction then refuses the layout, so no slack or equivalence result was
+taken. Three earlier runs of the same RTL ended as follows:
+
+* placed by the macro placer with the 2 um halo, about 1,300 violations on
+  M4 after nine router iterations, when the run was stopped;
+* placed by the macro placer with a 6 um halo across the pin edges, about
+  1,000 after six iterations, when the run was stopped;
+* with the grid script of commit ``429c024``, where pairs of files face each
+  other across one channel, and before ``hold.tcl`` was added, no router
+  violation and the routed netlist proved equal to the RTL, but BC hold
+  slack of -9.13 ps (WC setup 258.41, WC hold 23.91, BC setup 656.92). The
+  worst ends were register to register paths through one inverter.
 
 Shared bins
 ~~~~~~~~~~~
