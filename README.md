@@ -131,9 +131,12 @@ in `make test` and are reported there, but do not fail it.
   large size and a unit of 4 banks of the large size. The full large unit
   leaves 1,724 router violations at the register file pin edges
   (`make pnr-csw_bins.large`, commit `f779fdb`) and is left out of
-  `make pnr`. csw_regs and the large csw_private have not been laid out,
-  the small builds only for csw_private and csw_bins, and the csw_conflict
-  and csw_out layouts predate their last timing changes.
+  `make pnr`. Every other unit of both builds routes clean, meets setup
+  and hold at WC and BC and is proved equal to its RTL, except the large
+  csw_private, where the router leaves 20 violations at the register file
+  pin edges (commit `4d9fbbf`). With its files facing in pairs it routed
+  clean, but missed hold at BC by 9.13 ps before the second hold repair was
+  added. `doc/synthesis.rst` gives every run.
 - Not yet run: a gate-level simulation of a synthesized netlist (one
   top-level test, and leaving reset from unknown state with every control
   output known), and an equivalence proof of the whole synthesized builds.
