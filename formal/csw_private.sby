@@ -5,6 +5,7 @@ stages
 tree
 fifo
 ledger
+ledgerwide
 total
 job
 deep
@@ -23,6 +24,8 @@ fifo: mode prove
 fifo: depth 2
 ledger: mode prove
 ledger: depth 2
+ledgerwide: mode prove
+ledgerwide: depth 2
 total: mode bmc
 total: depth 10
 job: mode bmc
@@ -41,6 +44,7 @@ stages: smtbmc bitwuzla
 tree: smtbmc yices
 fifo: smtbmc bitwuzla
 ledger: smtbmc bitwuzla
+ledgerwide: smtbmc bitwuzla
 total: smtbmc yices
 job: smtbmc bitwuzla
 deep: smtbmc bitwuzla
@@ -53,6 +57,7 @@ stages: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tr
 tree: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=4
 fifo: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=8
 ledger: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=16 -G BALANCE_WIDTH=2
+ledgerwide: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=144
 total: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=48
 job: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=12
 deep: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=12

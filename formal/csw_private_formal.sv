@@ -14,7 +14,7 @@ module csw_private_formal #(
     // 3 supporting invariants assumed
     parameter CHECK = 7,
     // with bit 1: bit 0 lane accounts and races, 1 pipeline, 2 tree, 3 FIFO, 4 ledger,
-    // 5 total, 6 flows at issue and output
+    // 5 total, 6 flows at issue and output, 7 flows assumed
     parameter ACCOUNT_CHECK = 127
 ) (
     input wire clk,
@@ -63,6 +63,7 @@ module csw_private_formal #(
   localparam CHECK_LEDGER = CHECK_BALANCE && ACCOUNT_CHECK[4];
   localparam CHECK_TOTAL = CHECK_BALANCE && ACCOUNT_CHECK[5];
   localparam CHECK_FLOWS = CHECK_BALANCE && ACCOUNT_CHECK[6];
+  localparam ASSUME_FLOWS = CHECK_BALANCE && ACCOUNT_CHECK[7];
 
   localparam [1:0] OP_DIRECT = 2'd0;
   localparam [1:0] OP_PIXEL = 2'd1;
@@ -760,6 +761,15 @@ module csw_private_formal #(
       issue_flow) `CSW_FORMAL_FAIL;
   assert_output_flow : assert property (@(posedge clk) !CHECK_FLOWS || !checking ||
       output_flow) `CSW_FORMAL_FAIL;
+
+  // the flows, proved in their own task, taken as given for the ledger
+`ifdef FORMAL
+  always @(*) begin
+    if (ASSUME_FLOWS && checking) begin
+      assume (issue_flow && output_flow);
+    end
+  end
+`endif
   assert_ledger : assert property (@(posedge clk) !CHECK_LEDGER || !checking ||
       ledger_balanced) `CSW_FORMAL_FAIL;
   assert_conserved : assert property (@(posedge clk) !CHECK_TOTAL || !checking || !init_done ||

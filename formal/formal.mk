@@ -16,8 +16,9 @@ FORMAL_EXTRA_RUNS := csw_conflict.ledger csw_conflict.queues
 # Also outside: the joint run deep enough for a clamp, which does not finish, and the
 # strict burst rule after a read error, which fails on a known gap of the fetch unit.
 FORMAL_EXTRA_RUNS += csw_joint.deep csw_fetch.strict
-# And the private job run to depth 18, which passes but too close to the time-out.
-FORMAL_EXTRA_RUNS += csw_private.deep
+# And the private job run to depth 18 and the private ledger at 3 bits, which pass
+# but too close to the time-out.
+FORMAL_EXTRA_RUNS += csw_private.deep csw_private.ledgerwide
 
 .PHONY: formal formal-extra formal-%
 
