@@ -156,39 +156,43 @@ Input rules
 Results
 ~~~~~~~
 
-=========  ===============  ===============  ============  =======================
-Task       Engine           Depth            Run time      Result
-=========  ===============  ===============  ============  =======================
-pipeline   smtbmc yices     k-induction, 2   about 12 s    pass (unbounded)
-lanes      smtbmc bitwuzla  k-induction, 2   about 18 s    pass (unbounded)
-stages     smtbmc bitwuzla  k-induction, 2   about 13 s    pass (unbounded)
-tree       smtbmc yices     k-induction, 2   about 10 s    pass (unbounded)
-fifo       smtbmc bitwuzla  k-induction, 2   about 43 s    pass (unbounded)
-ledger     smtbmc bitwuzla  k-induction, 2   about 18 s    pass (unbounded)
-total      smtbmc yices     10               about 53 s    pass (bounded)
-job        smtbmc bitwuzla  16               about 25 s    pass (bounded)
-deep       smtbmc bitwuzla  18               about 128 s   pass (bounded)
-reach      smtbmc yices     20               about 16 s    all five reached
-=========  ===============  ===============  ============  =======================
+==========  ===============  ===============  ============  =======================
+Task        Engine           Depth            Run time      Result
+==========  ===============  ===============  ============  =======================
+pipeline    smtbmc yices     k-induction, 2   about 12 s    pass (unbounded)
+lanes       smtbmc bitwuzla  k-induction, 2   about 18 s    pass (unbounded)
+stages      smtbmc bitwuzla  k-induction, 2   about 13 s    pass (unbounded)
+tree        smtbmc yices     k-induction, 2   about 10 s    pass (unbounded)
+fifo        smtbmc bitwuzla  k-induction, 2   about 43 s    pass (unbounded)
+ledger      smtbmc bitwuzla  k-induction, 2   about 18 s    pass (unbounded)
+ledgerwide  smtbmc bitwuzla  k-induction, 2   about 147 s   pass (unbounded)
+total       smtbmc yices     10               about 53 s    pass (bounded)
+job         smtbmc bitwuzla  16               about 25 s    pass (bounded)
+deep        smtbmc bitwuzla  18               about 128 s   pass (bounded)
+reach       smtbmc yices     20               about 16 s    all five reached
+==========  ===============  ===============  ============  =======================
 
 The run times were measured with ``make formal-csw_private.TASK`` on commit
-1fcee62, all ten tasks at once on eight cores shared with other jobs. All but
-deep are in ``make formal``. The deep task runs with ``make formal-extra``,
-because it came within 75 s of the 300-second time-out (225 s) in an earlier
-run on busier cores.
+1fcee62, ten tasks at once on eight cores shared with other jobs, and for
+ledgerwide on commit 5f562a0 alone. The deep and ledgerwide tasks run with
+``make formal-extra``, because they came close to the 300-second time-out
+in earlier runs on busier cores (225 s and 202 s). The others are in ``make
+formal``.
 
-The first six tasks hold for every reachable state. The place accounts, the
-flows and the race properties are proved with the supporting invariants
-assumed, and those invariants are proved in the pipeline task with nothing
-assumed. The ledger task runs with 2-bit accounts. It relates only the
-harness's own accounts, moved by the two flows, and with 3-bit accounts its
-induction step did not finish within five minutes. At 4-bit values yices had
-no result on the lane and op pipeline accounts after three minutes, which is
-why those tasks use bitwuzla. Together the place accounts and the ledger
-give ``assert_conserved`` for every state (modulo 4, see below), because the
-places cover all that the unit holds. A task asserting all of them at once
-did not finish within five minutes, so that last step is not checked by the
-tool.
+The pipeline, lanes, stages, tree, fifo, ledger and ledgerwide tasks hold
+for every reachable state. The place accounts, the flows and the race
+properties are proved with the supporting invariants assumed, and those
+invariants are proved in the pipeline task with nothing assumed. The ledger
+relates only the harness's own accounts, moved by the two flows. The ledger
+task proves it with 2-bit accounts, and the ledgerwide task with 3-bit
+accounts and the two flows, proved in the stages task, taken as given. With
+3-bit accounts and the flows left to the solver, its induction step did not
+finish within five minutes. At 4-bit values yices had no result on the lane
+and op pipeline accounts after three minutes, which is why those tasks use
+bitwuzla. Together the place accounts and the ledger give
+``assert_conserved`` for every state, because the places cover all that the
+unit holds. A task asserting all of them at once did not finish within five
+minutes, so that last step is not checked by the tool.
 
 Reset and the clear of the four private words take steps 0 to 4, so a
 bounded task of depth N covers N - 5 cycles of traffic. The total task, at
@@ -225,11 +229,10 @@ step 17.
 What is left out
 ~~~~~~~~~~~~~~~~
 
-* The ledger is proved with 2-bit accounts, so modulo 4. A proof modulo 4
-  does not give one modulo 8, so an error of exactly 4 in the ledger would
-  not show, and ``assert_conserved`` follows for every state only modulo 4.
-  The place accounts and flows, where a lost or doubled value of the unit
-  would show, are proved modulo 8.
+* Inside ``make formal`` the ledger is proved modulo 4 only, so there
+  ``assert_conserved`` follows for every state modulo 4. The 3-bit proof,
+  and with it conservation modulo 8, is in the ledgerwide task outside the
+  target.
 * ``assert_progress`` states 16 cycles. Depth 16 allows waits of about ten
   cycles, and the simulation below saw at most 11, so the bound is checked
   but never approached in the proof. It is not proved for every state. The
