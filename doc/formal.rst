@@ -683,7 +683,7 @@ Task     Engine            Depth  Run time     Result
 walk     smtbmc bitwuzla   16     about 95 s   pass (bounded)
 issue    smtbmc bitwuzla   16     about 45 s   pass (bounded)
 groups   smtbmc bitwuzla   16     about 45 s   pass (bounded)
-strict   abc bmc3          12     about 10 s   fails at step 7
+strict   smtbmc bitwuzla   16     about 18 s   pass (bounded)
 reach    smtbmc yices      22     about 6 s    reached
 =======  ================  =====  ===========  ===========================
 
@@ -700,15 +700,15 @@ A planted bug in a copy of ``rtl/csw_fetch.v``, a drain by count that ends at
 once, made the walk task fail at step 9 and the simulation below fail on
 every property but the strict one.
 
-The strict task fails, so it runs only with ``make formal-extra``. The unit
-can load a burst in the cycle in which it takes an error beat, and that burst
-is shown on the address channel one cycle later, while the failed job still
-has beats to come. In the counterexample a single job (12-bit pixels, 5 pixels
-by 3 rows, base offset 7, so two beats a row) takes SLVERR on its first beat.
-The address walker, still on the job, loads the burst of row 1 in that cycle.
-The interface allows no further read of the failed job. The burst is counted
-as outstanding and its beats are dropped, so no beat is given to the wrong
-job, and the walk and groups tasks hold.
+The strict task first failed at step 7. The unit loaded a burst in the cycle
+in which it took an error beat, because its hold on new bursts starts a cycle
+later, and that burst was shown on the address channel one cycle after the
+error while the failed job still had beats to come. In the counterexample a
+single job (12-bit pixels, 5 pixels by 3 rows, base offset 7, so two beats a
+row) took SLVERR on its first beat, and the address walker loaded the burst
+of row 1 in that cycle. No beat went to the wrong job, but the interface
+allows no further read of the failed job. The error beat now also blocks a
+load in its own cycle, and the strict task passes to depth 16.
 
 Simulation of the harnesses
 ---------------------------
@@ -754,8 +754,7 @@ when the count is not zero.
   eight bursts, read errors on up to 6% of beats, and ``arready``, ``rvalid``
   and ``grp_ready`` from 10% to 100%, with a reset half way. It requires at
   least 2,000 markers, 100 of them with a read error, and 500 beats dropped by
-  walk and 10 by count. The strict rule is checked as well, but its failures
-  are only counted and printed.
+  walk and 10 by count.
 
 All five pass. The first simulation run found that ``assert_marker_order`` in
 the private harness compared a 5-bit difference at 32 bits, so it failed once
@@ -770,7 +769,7 @@ simulation.
 On seed 21 the joint test checked 664 drains, 124 of them with a clamped bin
 and 446 of private jobs, and saw 1,054 threshold flushes. A reference without
 the clamp made ``assert_sums`` fail on every clamped drain. The fetch test
-took 4,918 markers, 652 of them with a read error, and dropped 1,986 beats by
-walk and 17 by count. It counted 61 failures of the strict rule, which is the
-known gap described above. The planted fetch bug made it fail within the
+took 5,317 markers, 713 of them with a read error, and dropped 2,237 beats by
+walk and 48 by count. Before the fix above it counted 61 failures of the
+strict rule. The planted fetch bug made it fail within the
 first 10,000 cycles.

@@ -13,7 +13,7 @@ issue: depth 16
 groups: mode bmc
 groups: depth 16
 strict: mode bmc
-strict: depth 12
+strict: depth 16
 reach: mode cover
 reach: depth 22
 multiclock off
@@ -23,7 +23,7 @@ timeout 300
 walk: smtbmc bitwuzla
 issue: smtbmc bitwuzla
 groups: smtbmc bitwuzla
-strict: abc bmc3
+strict: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]

@@ -43,14 +43,11 @@ module csw_fetch_formal #(
   // FAILURES SEEN IN SIMULATION
   // The simulator counts failed properties here so that the testbench can judge the run.
   integer failures = 0;
-  integer strict_failures = 0;
 
 `ifdef FORMAL
 `define CSW_FORMAL_FAIL
-`define CSW_FORMAL_STRICT_FAIL
 `else
 `define CSW_FORMAL_FAIL else begin failures = failures + 1; $error("%m failed"); end
-`define CSW_FORMAL_STRICT_FAIL else begin strict_failures = strict_failures + 1; end
 `endif
 
   // JOB TAGS
@@ -341,12 +338,11 @@ module csw_fetch_formal #(
           !grp_marker || grp_read_error == job_failed_reg[out_done_reg]) `CSW_FORMAL_FAIL;
     end
 
-    // The interface allows no burst at all to be shown after the error beat while the
-    // failed job has beats to come, unless it was shown before. The unit can still load one
-    // in the error beat's own cycle, so this form is checked only on its own.
+    // No burst at all is shown after the error beat while the failed job has beats to
+    // come, unless it was shown before.
     if (CHECK_STRICT) begin : g_strict
       assert_issue_strict : assert property (@(posedge clk) !checking || !ar_new ||
-          !failed_waiting) `CSW_FORMAL_STRICT_FAIL;
+          !failed_waiting) `CSW_FORMAL_FAIL;
     end
   endgenerate
 

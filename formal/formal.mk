@@ -8,14 +8,13 @@ FORMAL_RUNS_CONFLICT := csw_conflict.order csw_conflict.skid csw_conflict.b csw_
   csw_conflict.side csw_conflict.account csw_conflict.total
 FORMAL_RUNS_BINS := csw_bins.prove csw_bins.reach
 FORMAL_RUNS_JOINT := csw_joint.sums csw_joint.reach
-FORMAL_RUNS_FETCH := csw_fetch.walk csw_fetch.issue csw_fetch.groups csw_fetch.reach
+FORMAL_RUNS_FETCH := csw_fetch.walk csw_fetch.issue csw_fetch.groups csw_fetch.strict csw_fetch.reach
 FORMAL_RUNS := $(FORMAL_RUNS_PRIVATE) $(FORMAL_RUNS_CONFLICT) $(FORMAL_RUNS_BINS)
 FORMAL_RUNS += $(FORMAL_RUNS_JOINT) $(FORMAL_RUNS_FETCH)
 # Outside the target: runs that did not finish within their time-out.
 FORMAL_EXTRA_RUNS := csw_conflict.ledger csw_conflict.queues
-# Also outside: the joint run deep enough for a clamp, which does not finish, and the
-# strict burst rule after a read error, which fails on a known gap of the fetch unit.
-FORMAL_EXTRA_RUNS += csw_joint.deep csw_fetch.strict
+# Also outside: the joint run deep enough for a clamp, which does not finish.
+FORMAL_EXTRA_RUNS += csw_joint.deep
 # And the private job run to depth 18 and the private ledger at 3 bits, which pass
 # but too close to the time-out.
 FORMAL_EXTRA_RUNS += csw_private.deep csw_private.ledgerwide
