@@ -154,23 +154,26 @@ netlist is proved equal to the RTL. Slack is in ps.
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  ========
 Unit          Build  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence  Commit
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  ========
-csw_regs      large  544.45    76.78    784.88    17.10    0      0         proved       4d9fbbf
-csw_regs      small  538.60    77.98    774.99    16.84    0      0         proved       4d9fbbf
-csw_fetch     large  518.87    83.46    774.36    18.46    0      0         proved       4d9fbbf
-csw_fetch     small  611.73    84.71    817.57    19.16    0      0         proved       4d9fbbf
-csw_index     large  1,015.90  80.42    1,428.70  18.31    0      0         proved       4d9fbbf
-csw_index     small  1,090.28  83.00    1,464.73  18.98    0      0         proved       4d9fbbf
-csw_private   large  --        --       --        --       20     --        not run      4d9fbbf
-csw_private   small  652.39    74.86    836.99    14.39    0      0         proved       4d9fbbf
-csw_conflict  large  440.93    83.18    1,177.36  18.48    0      0         proved       4d9fbbf
-csw_conflict  small  788.44    82.46    1,316.31  19.03    0      0         proved       4d9fbbf
-csw_out       large  351.04    73.69    690.93    16.79    0      0         proved       4d9fbbf
-csw_out       small  631.40    63.14    829.60    17.73    0      0         proved       4d9fbbf
+csw_regs      large  544.45    76.78    784.88    17.10    0      0         proved       305889f
+csw_regs      small  538.60    77.98    774.99    16.84    0      0         proved       305889f
+csw_fetch     large  518.87    83.46    774.36    18.46    0      0         proved       305889f
+csw_fetch     small  611.73    84.71    817.57    19.16    0      0         proved       305889f
+csw_index     large  1,015.90  80.42    1,428.70  18.31    0      0         proved       305889f
+csw_index     small  1,090.28  83.00    1,464.73  18.98    0      0         proved       305889f
+csw_private   large  --        --       --        --       20     --        not run      305889f
+csw_private   small  652.39    74.86    836.99    14.39    0      0         proved       305889f
+csw_conflict  large  440.93    83.18    1,177.36  18.48    0      0         proved       305889f
+csw_conflict  small  788.44    82.46    1,316.31  19.03    0      0         proved       305889f
+csw_out       large  351.04    73.69    690.93    16.79    0      0         proved       305889f
+csw_out       small  631.40    63.14    829.60    17.73    0      0         proved       305889f
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  ========
 
-Every row above comes from one call on commit ``4d9fbbf``,
-``make pnr PNR_JOBS=3 PNR_CORES=2 PNR_RUNS="csw_private.large csw_conflict.large csw_regs.large csw_index.large csw_out.large csw_fetch.large csw_regs.small csw_conflict.small csw_private.small csw_index.small csw_out.small csw_fetch.small"``, which lays out the same runs as ``make pnr`` except those of
-csw_bins. Every run but the large csw_private passed.
+Every row above comes from one call of ``make pnr PNR_JOBS=3 PNR_CORES=2``
+on commit ``305889f``. Every run of these units but the large csw_private
+passed. The same call laid out the csw_bins runs with the second hold
+repair in place. ``csw_bins.small`` and ``csw_bins_bank.large_bank``
+passed, and ``csw_bins.large_4_banks`` stopped at extraction with 19 router
+violations on M5 and V4.
 
 The large csw_private does not pass. On the csw_bins grid of that commit its
 register files stand back to back in pairs, and the router leaves 20

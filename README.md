@@ -134,9 +134,9 @@ in `make test` and are reported there, but do not fail it.
   `make pnr`. Every other unit of both builds routes clean, meets setup
   and hold at WC and BC and is proved equal to its RTL, except the large
   csw_private, where the router leaves 20 violations at the register file
-  pin edges (commit `4d9fbbf`). With its files facing in pairs it routed
-  clean, but missed hold at BC by 9.13 ps before the second hold repair was
-  added. `doc/synthesis.rst` gives every run.
+  pin edges (`make pnr`, commit `305889f`). With its files facing in pairs
+  it routed clean, but missed hold at BC by 9.13 ps before the second hold
+  repair was added. `doc/synthesis.rst` gives every run.
 - Not yet run: a gate-level simulation of a synthesized netlist (one
   top-level test, and leaving reset from unknown state with every control
   output known), and an equivalence proof of the whole synthesized builds.
