@@ -140,12 +140,12 @@ the corners ``WC`` and ``BC``, keeps a 2 um halo around the register files,
 and repairs hold to a 20 ps margin.
 
 * Hold repair after the clock tree stopped at its default cap of 20% added
-  buffers in every unit, with thousands of ends still under the margin.
+  buffers in every unit, with thousands of endpoints still under the margin.
   ``syn/layout/hold.tcl`` runs it again after the clock tree with a cap of
   60%, and the new buffers are legalized there.
-* The large csw_private holds one register file a lane, 16 in all. The
-  macro placer left their pin edges in reach of about 1,000 router
-  violations on M4, so they are placed by the csw_bins grid described below.
+* The large csw_private holds one register file a lane, 16 in all. Placed
+  by the macro placer, they left about 1,000 router violations on M4 at
+  their pin edges, so they are placed by the csw_bins grid described below.
 
 A run passes when the router reports no DRC violation, every signal net is
 routed, no setup or hold slack is negative at either corner, and the routed
@@ -189,7 +189,7 @@ taken. Three earlier runs of the same RTL ended as follows:
   other across one channel, and before ``hold.tcl`` was added, no router
   violation and the routed netlist proved equal to the RTL, but BC hold
   slack of -9.13 ps (WC setup 258.41, WC hold 23.91, BC setup 656.92). The
-  worst ends were register to register paths through one inverter.
+  worst endpoints were register to register paths through one inverter.
 
 Shared bins
 ~~~~~~~~~~~
