@@ -148,6 +148,10 @@ Test                   What it checks
 ``model-spectral``     the model alone against every case file's fft2 values
 =====================  ==========================================================
 
+The ``one-job`` test, a single random histogram job run to its completion
+record, is not in this list. It runs only in ``make gls``, after the netlist
+leaves reset from unknown state.
+
 Reset in each phase
 -------------------
 
