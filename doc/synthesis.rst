@@ -71,49 +71,56 @@ report or a figure that cannot be read fails the run.
 Unit results
 ------------
 
-Slack in ps at the slow corner. Each unit row was measured on the RTL of the
-commit named in it, and that unit's RTL has not changed since.
+Slack in ps at the slow corner. Every row comes from the unit synthesis that
+``make pnr`` runs first (``make synth-<unit>.<build>``, the same step as
+``make synth SYNTH_UNITS=<unit> SYNTH_BUILDS=<build>``) on commit
+``305889f``, except the full large csw_bins, which ``make pnr`` leaves out
+and which was synthesized alone on commit ``cd81442``. The RTL did not
+change between the two commits.
 
-============  =====  ===========  =======  ======  ========  =================================================
-Unit          Build  Worst slack  Cells    Macros  Commit    Measured by
-============  =====  ===========  =======  ======  ========  =================================================
-csw_regs      large  835.7        23,871   0       69506d4   ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=large``
-csw_regs      small  851.5        24,372   0       69506d4   ``make synth SYNTH_UNITS=csw_regs SYNTH_BUILDS=small``
-csw_fetch     large  775.7        7,121    0       8181e19   ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=large``
-csw_fetch     small  833.4        4,049    0       8181e19   ``make synth SYNTH_UNITS=csw_fetch SYNTH_BUILDS=small``
-csw_index     large  1,139.0      28,580   0       8181e19   ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=large``
-csw_index     small  1,193.8      10,923   0       8181e19   ``make synth SYNTH_UNITS=csw_index SYNTH_BUILDS=small``
-csw_private   large  817.2        43,283   16      8181e19   ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=large``
-csw_private   small  848.7        33,341   0       8181e19   ``make synth SYNTH_UNITS=csw_private SYNTH_BUILDS=small``
-csw_conflict  large  1,037        83,690   0       fcbbfc0   ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=large``
-csw_conflict  small  1,141        17,611   0       fcbbfc0   ``make synth SYNTH_UNITS=csw_conflict SYNTH_BUILDS=small``
-csw_bins      large  1,250.1      --       64      9db3c03   ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=large``
-csw_bins      small  1,314.6      --       16      9db3c03   ``make synth SYNTH_UNITS=csw_bins SYNTH_BUILDS=small``
-csw_out       large  633.9        --       0       c96c93c   ``make synth SYNTH_UNITS=csw_out SYNTH_BUILDS=large``
-csw_out       small  1,185.9      --       0       c96c93c   ``make synth SYNTH_UNITS=csw_out SYNTH_BUILDS=small``
-============  =====  ===========  =======  ======  ========  =================================================
-
-A dash marks a cell count that was not recorded for that run.
+===============================  ===========  =======  ======
+Run                              Worst slack  Cells    Macros
+===============================  ===========  =======  ======
+``csw_regs.large``               864.6        23,920   0
+``csw_regs.small``               850.2        24,149   0
+``csw_fetch.large``              779.4        6,933    0
+``csw_fetch.small``              790.3        4,139    0
+``csw_index.large``              1,139.0      28,580   0
+``csw_index.small``              1,193.8      10,923   0
+``csw_private.large``            817.2        43,283   16
+``csw_private.small``            848.7        33,341   0
+``csw_conflict.large``           1,037.0      83,690   0
+``csw_conflict.small``           1,140.6      17,611   0
+``csw_bins.large``               1,250.1      25,833   64
+``csw_bins.small``               1,314.6      12,985   16
+``csw_bins.large_4_banks``       1,470.0      8,560    16
+``csw_bins_bank.large_bank``     1,379.9      2,067    4
+``csw_out.large``                633.9        41,345   0
+``csw_out.small``                1,185.9      17,746   0
+===============================  ===========  =======  ======
 
 Whole design
 ------------
 
 Both builds synthesize whole and meet 2,604 ps at the slow corner, before
 any buffering by the layout. These figures were measured on commit
-``d7a6473``.
+``cd81442``.
 
 ======  ===========  ==============  =======  ======  =================================
 Build   Worst slack  Total negative  Cells    Macros  Measured by
 ======  ===========  ==============  =======  ======  =================================
-large   955.8        0               234,031  80      ``make synth SYNTH_BUILDS=large``
-small   132.0        0               111,122  16      ``make synth SYNTH_BUILDS=small``
+large   892.5        0               236,802  80      ``make synth SYNTH_BUILDS=large``
+small   16.3         0               111,218  16      ``make synth SYNTH_BUILDS=small``
 ======  ===========  ==============  =======  ======  =================================
 
 The 80 macros of the large build are 64 for the shared bins and 16 for the
-private bins. The worst large paths start at ``m_axi_awready`` and
-``m_axi_arready`` and carry the 30% input budget of the SDC. The worst small
-path is the side-bin accumulate of csw_bins (``side_weight_reg`` to the
-48-bit side bin, 40 cells).
+private bins. The worst large paths start at ``m_axi_awready`` and carry the
+30% input budget of the SDC. The worst small path is the side-bin accumulate
+of csw_bins (``side_weight_reg`` to the 48-bit side bin, 43 cells). The same
+logic has 1,314.6 ps of slack when csw_bins is synthesized alone, so the
+small margin comes from the way synthesis built the add inside the whole
+build rather than from the depth of the logic. We have not looked further.
+The run of commit ``d7a6473`` left 132.0 ps on the same path.
 
 Earlier runs missed the clock in three places, each fixed in the RTL:
 
