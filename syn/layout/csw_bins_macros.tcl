@@ -26,25 +26,27 @@ set back_gap [expr {round(0.5 * $dbu)}]
 
 # PAIRS
 # Consecutive names are the two files of one bin set where a set has two,
-# and the two bin sets of one bank otherwise.
+# the two bin sets of one bank where a set has one, and two neighbouring
+# lanes in csw_private.
 set pairs [expr {($count + 1) / 2}]
 set columns [expr {int(ceil(sqrt($pairs)))}]
 set rows [expr {($pairs + $columns - 1) / $columns}]
 set row_pitch [expr {[$core dy] / $rows}]
-set set_pairs [expr {$count > 1 &&
-  [regsub {g_row[^.]*\.} [lindex $names 0] {}] eq [regsub {g_row[^.]*\.} [lindex $names 1] {}]}]
+set bank_pairs [expr {$count > 1 &&
+  [regsub {g_set[^.]*\.} [lindex $names 0] {}] eq [regsub {g_set[^.]*\.} [lindex $names 1] {}]}]
 set placements {}
 
-if {$set_pairs} {
+if {!$bank_pairs} {
   # FACING PAIRS
   # The two files of a set share their write data and address pins, so they
   # face each other across one channel and those nets cross it on M4. The
-  # first is mirrored with its pins to the right, the second has them to the
-  # left, and neighbouring pairs stand back to back. A pin halfway between two
-  # M5 tracks let the router take the one inside the macro, and the via it
-  # dropped there shorted the M4 power rails. Each pin edge is therefore put
-  # 0.006 um inside the nearest track beyond it, which is then the nearest to
-  # every pin.
+  # files of two lanes of csw_private face each other as well, because back
+  # to back they left spacing faults on M4 at the pin edges. The first is
+  # mirrored with its pins to the right, the second has them to the left, and
+  # neighbouring pairs stand back to back. A pin halfway between two M5 tracks
+  # let the router take the one inside the macro, and the via it dropped there
+  # shorted the M4 power rails. Each pin edge is therefore put 0.006 um inside
+  # the nearest track beyond it, which is then the nearest to every pin.
   set track_clear [expr {round(0.006 * $dbu)}]
   set stripe_clear [expr {round(2.0 * $dbu)}]
   set pair_pitch [expr {([$core dx] / $columns / $stripe_pitch) * $stripe_pitch}]
