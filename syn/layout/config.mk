@@ -49,4 +49,10 @@ endif
 ifeq ($(DESIGN_NAME),csw_bins)
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))csw_bins_macros.tcl
 export MACRO_ROWS_HALO_X = 3
+
+# The second hold repair is skipped in csw_bins. With it, the 4-bank run left
+# 19 router violations on M5 and V4 where the tie-low nets of the unused
+# write data bits enter the register file pins. Without it, the 4-bank and
+# the small runs met hold at both corners.
+export POST_CTS_TCL =
 endif
