@@ -149,10 +149,12 @@ and repairs hold to a 20 ps margin.
 * Hold repair after the clock tree stopped at its default cap of 20% added
   buffers in every unit, with thousands of endpoints still under the margin.
   ``syn/layout/hold.tcl`` runs it again after the clock tree with a cap of
-  60%, and the new buffers are legalized there.
+  60%, and the new buffers are legalized there. csw_bins skips it, for the
+  reason given under Shared bins.
 * The large csw_private holds one register file a lane, 16 in all. Placed
   by the macro placer, they left about 1,000 router violations on M4 at
-  their pin edges, so they are placed by the csw_bins grid described below.
+  their pin edges, so they are placed by the csw_bins grid described below,
+  the files of two neighbouring lanes facing each other across one channel.
 
 A run passes when the router reports no DRC violation, every signal net is
 routed, no setup or hold slack is negative at either corner, and the routed
@@ -167,7 +169,7 @@ csw_fetch     large  518.87    83.46    774.36    18.46    0      0         prov
 csw_fetch     small  611.73    84.71    817.57    19.16    0      0         proved       305889f
 csw_index     large  1,015.90  80.42    1,428.70  18.31    0      0         proved       305889f
 csw_index     small  1,090.28  83.00    1,464.73  18.98    0      0         proved       305889f
-csw_private   large  --        --       --        --       20     --        not run      305889f
+csw_private   large  251.04    35.03    653.53    15.00    0      0         proved       fc71427
 csw_private   small  652.39    74.86    836.99    14.39    0      0         proved       305889f
 csw_conflict  large  440.93    83.18    1,177.36  18.48    0      0         proved       305889f
 csw_conflict  small  788.44    82.46    1,316.31  19.03    0      0         proved       305889f
@@ -175,18 +177,17 @@ csw_out       large  351.04    73.69    690.93    16.79    0      0         prov
 csw_out       small  631.40    63.14    829.60    17.73    0      0         proved       305889f
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  ========
 
-Every row above comes from one call of ``make pnr PNR_JOBS=3 PNR_CORES=2``
-on commit ``305889f``. Every run of these units but the large csw_private
-passed. The same call laid out the csw_bins runs with the second hold
-repair in place. ``csw_bins.small`` and ``csw_bins_bank.large_bank``
-passed, and ``csw_bins.large_4_banks`` stopped at extraction with 19 router
-violations on M5 and V4.
+Every row but the large csw_private comes from one call of
+``make pnr PNR_JOBS=3 PNR_CORES=2`` on commit ``305889f``, and every one of
+them passed. The large csw_private row comes from
+``make pnr-csw_private.large PNR_CORES=3`` on commit ``fc71427``, with its
+register files facing in pairs and the second hold repair in place.
 
-The large csw_private does not pass. On the csw_bins grid of that commit its
-register files stand back to back in pairs, and the router leaves 20
-violations on M4 at their pin edges (spacing, end of line and shorts).
-Extraction then refuses the layout, so no slack or equivalence result was
-taken. Three earlier runs of the same RTL ended as follows:
+On commit ``305889f`` the grid put the files of the large csw_private back
+to back in pairs, as it does for the two bin sets of a small bank. The
+router left 20 violations on M4 at their pin edges (spacing, end of line
+and shorts), and extraction refused the layout. Three earlier runs of the
+same RTL ended as follows:
 
 * placed by the macro placer with the 2 um halo, about 1,300 violations on
   M4 after nine router iterations, when the run was stopped;
@@ -197,6 +198,9 @@ taken. Three earlier runs of the same RTL ended as follows:
   violation and the routed netlist proved equal to the RTL, but BC hold
   slack of -9.13 ps (WC setup 258.41, WC hold 23.91, BC setup 656.92). The
   worst endpoints were register to register paths through one inverter.
+
+With the files facing in pairs again and the second hold repair added, the
+unit routes clean and BC hold slack is 15.00 ps.
 
 Shared bins
 ~~~~~~~~~~~
@@ -216,6 +220,19 @@ M5 stripes.
 * In the small build the two sets of a bank stand back to back with their
   pins outward, each pin halfway between two M5 tracks.
 
+csw_bins skips the second hold repair of ``syn/layout/hold.tcl``. With it,
+the 4-bank unit stopped at extraction with 19 router violations on M5 and
+V4 (``make pnr`` on commit ``305889f``, and
+``make pnr-csw_bins.large_4_banks`` again on commit ``5444cb6``). All of
+them sat on the M5 track just outside a pin edge, at neighbouring write
+data pins. Fifteen were on the tie-low nets of the unused
+bits (``wdata_in[48]`` to ``wdata_in[63]``), and four on shared write data
+nets. The tie cells stood where they stand without the second repair, so
+the extra hold buffers changed the routes around the pins, not the pin
+access itself. Without it, the 4-bank and small units meet hold at both
+corners. The bank alone is a unit of its own (csw_bins_bank) and keeps the
+second repair.
+
 The full large unit does not route, so csw_bins is signed off at reduced
 size, as the requirements allow past 40,000 cells. ``make pnr`` lays out the
 bank alone at the large size (256 bins, 32-bit weights, 48-bit bins) and a
@@ -226,15 +243,17 @@ unit of 4 banks with the large build's bank size, lanes and bus width
 ==============================  =====  ========  =======  ========  =======  =====  ========  ===========
 Run                             Files  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
 ==============================  =====  ========  =======  ========  =======  =====  ========  ===========
-``csw_bins_bank.large_bank``    4      1,058.16  80.57    1,426.92  17.61    0      0         proved
+``csw_bins_bank.large_bank``    4      1,059.33  80.60    1,427.81  18.67    0      0         proved
 ``csw_bins.large_4_banks``      16     1,121.70  56.47    1,477.56  8.53     0      0         proved
 ``csw_bins.small``              16     996.15    62.92    1,407.56  9.67     0      0         proved
 ``csw_bins.large``              64     --        --       --        --       1,724  --        not run
 ==============================  =====  ========  =======  ========  =======  =====  ========  ===========
 
-Each row was measured by ``make pnr-<run>`` on commit ``f779fdb``, with
-slack in ps. The full unit stops before sign-off timing, because extraction
-refuses a layout with shorts (33 of its violations).
+Slack is in ps. The first three rows were measured by ``make pnr-<run>``
+on commit ``c34cf9a``, and the 4-bank and small runs gave the same figures
+as on commit ``f779fdb``, before the second hold repair was added. The full
+unit was measured on commit ``f779fdb``. It stops before sign-off timing,
+because extraction refuses a layout with shorts (33 of its violations).
 
 We looked for the cause at the smallest size first. The bank alone, placed
 by the macro placer, routes clean, but the 4-bank unit shows the faults of
