@@ -339,11 +339,12 @@ compares the register files at their pins.
 Results
 ~~~~~~~
 
-Both targets were run on commit ``e130639``, with ``make -j2 gls`` and
-``make -j2 gls-equiv``. The netlists had 241,342 cells and 80 register files
-(large) and 111,224 cells and 16 register files (small). ``make gls`` took
-642 s on a loaded machine. Synthesis took most of it, and each netlist run
-finished in under a minute.
+Both targets were run on commit ``cd81442``, after ``make synth``, with
+``make -j4 gls`` and ``make -j2 gls-equiv``. The netlists had 236,802 cells
+and 80 register files (large) and 111,218 cells and 16 register files
+(small). Synthesis took most of the time, and each netlist run finished in a
+few minutes on a loaded machine. The first runs, on commit ``e130639``,
+gave the same cycle counts.
 
 =====  ============================  ======  ======  =============================
 Build  Run                           Result  Cycles  Details
@@ -362,12 +363,12 @@ reset cycles.
 =====  =======================  ==========  =======
 Build  Equivalence              Time        Budget
 =====  =======================  ==========  =======
-large  proved equal to the RTL  472 s       3,600 s
-small  proved equal to the RTL  263 s       3,600 s
+large  proved equal to the RTL  219 s       3,600 s
+small  proved equal to the RTL  75 s        3,600 s
 =====  =======================  ==========  =======
 
 Any other top-level test runs on the netlist in the same way, with
-``make gls-<build>-<test> GLS_TEST=<test>``. On the same commit the
+``make gls-<build>-<test> GLS_TEST=<test>``. On commit ``e130639`` the
 ``registers``, ``bad-descriptors``, ``read-error``, ``write-error`` and the
 six ``reset`` tests passed in this way on both builds. They are not part of
 ``make gls``.
