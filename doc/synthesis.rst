@@ -342,8 +342,7 @@ Results
 Both targets were run on commit ``cd81442``, after ``make synth``, with
 ``make -j4 gls`` and ``make -j2 gls-equiv``. The netlists had 236,802 cells
 and 80 register files (large) and 111,218 cells and 16 register files
-(small). Synthesis took most of the time, and each netlist run finished in a
-few minutes on a loaded machine. The first runs, on commit ``e130639``,
+(small). The first runs, on commit ``e130639``,
 gave the same cycle counts.
 
 =====  ============================  ======  ======  =============================
