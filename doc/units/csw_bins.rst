@@ -32,7 +32,8 @@ Port                   Dir   Width                              Use
 ``set_read_error``     out   2                                  a marker of the set carried a read error
 ``set_release``        in    1                                  clears the flags of ``set_release_id``
 ``rd_valid``           in    1                                  readout request, no ready
-``rd_set``, ``rd_side``  in  1, 1                               set, and side bins instead of value bins
+``rd_set``             in    1                                  set to read
+``rd_side``            in    1                                  side bins instead of value bins
 ``rd_bin``             in    ``BIN_INDEX_WIDTH``                first bin, a multiple of ``WORDS_PER_BEAT``
 ``rd_data_valid``      out   1                                  three cycles after ``rd_valid``
 ``rd_data``            out   ``WORDS_PER_BEAT x BIN_WIDTH``     bins ``rd_bin`` up, word 0 low

@@ -150,7 +150,7 @@ private word and 2 bin sets. The message model covers csw_private, the
 csw_conflict bank queues and csw_bins as atomic steps. The pipeline model
 covers the stages above and the csw_bins accumulate pipeline cycle by cycle.
 Each model's header says what it leaves out. Both pass (about 1.2 and 1.4
-million states, under a minute each with two threads).
+million states, 86 s and 115 s in ``make model``).
 
 * The dispatcher must not start a job on a set before that set has been read
   out. Our first message model let it, and a bank saw the new job's update
