@@ -80,7 +80,7 @@ Review of the plan
 Later cases
 -----------
 
-Three more cases that broke the plan came up after the review. They are kept
+Four more cases that broke the plan came up after the review. They are kept
 here in the same form.
 
 .. list-table::
@@ -116,3 +116,12 @@ here in the same form.
      - csw_fetch accepts a new beat only when at most one complete group is
        waiting inside it.
      - ``top-large-measure-spectral`` (N = 64, 8 pairs, 8-bit pixels); ``fetch-held-*`` (unit: groups left in fetch after the last beat)
+   * - S4
+     - A read error beat taken in a cycle in which the address walker could
+       load a burst. The hold on new bursts starts a cycle later, so a burst
+       of the failed job (or of the next job, on a drain by walk) was shown
+       one cycle after the error while the failed job still had beats to
+       come. No beat went to the wrong job.
+     - low
+     - The error beat also blocks a load in its own cycle.
+     - ``csw_fetch.strict`` in ``make formal`` (bounded, depth 16); ``formal-sim-fetch``, which fails on any breach of the rule
