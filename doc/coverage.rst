@@ -50,7 +50,7 @@ Results
 
 The figures below are from ``make coverage`` on commit ``cfd804f``, 163
 tests on 8 cores in about 23 minutes, with other work on the machine. 162
-passed. ``top-small-measure-spectral`` failed as it does in ``make test`` (it
+passed. The run of ``.ci/run`` on commit ``5444cb6`` gave the same figures. ``top-small-measure-spectral`` failed as it does in ``make test`` (it
 is on the known-issues list), so its coverage is not counted, and the target
 passed.
 

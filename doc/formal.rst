@@ -1,8 +1,8 @@
 Formal proofs
 =============
 
-We prove the private bin, conflict and shared bin units at small size with
-SymbiYosys. Each harness instantiates its unit, leaves every input free under
+We prove the private bin, conflict, shared bin and fetch units at small size
+with SymbiYosys, and the first three together in one joint harness. Each harness instantiates its unit, leaves every input free under
 the rules below, and keeps ghost accounts of every weight. Each property is a
 clocked ``assert property`` of one expression, the only form the open flow
 proves, so the same file runs unchanged in the simulator.
@@ -26,7 +26,8 @@ Harness                                Unit and size
 ``make formal`` runs every task listed in ``formal/formal.mk``, in parallel.
 A task passes only when SymbiYosys reports PASS. A failed assertion, an
 elaboration error or the 300-second time-out of a task fails the target. On
-eight cores the whole target took about 85 s.
+eight cores the 25 tasks of the target took about two minutes on commit
+``5444cb6``, in the run of ``.ci/run``.
 
 Private bin unit
 ----------------
