@@ -160,47 +160,51 @@ A run passes when the router reports no DRC violation, every signal net is
 routed, no setup or hold slack is negative at either corner, and the routed
 netlist is proved equal to the RTL. Slack is in ps.
 
-============  =====  ========  =======  ========  =======  =====  ========  ===========  ========
-Unit          Build  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence  Commit
-============  =====  ========  =======  ========  =======  =====  ========  ===========  ========
-csw_regs      large  544.45    76.78    784.88    17.10    0      0         proved       305889f
-csw_regs      small  538.60    77.98    774.99    16.84    0      0         proved       305889f
-csw_fetch     large  518.87    83.46    774.36    18.46    0      0         proved       305889f
-csw_fetch     small  611.73    84.71    817.57    19.16    0      0         proved       305889f
-csw_index     large  1,015.90  80.42    1,428.70  18.31    0      0         proved       305889f
-csw_index     small  1,090.28  83.00    1,464.73  18.98    0      0         proved       305889f
-csw_private   large  251.04    35.03    653.53    15.00    0      0         proved       fc71427
-csw_private   small  652.39    74.86    836.99    14.39    0      0         proved       305889f
-csw_conflict  large  440.93    83.18    1,177.36  18.48    0      0         proved       305889f
-csw_conflict  small  788.44    82.46    1,316.31  19.03    0      0         proved       305889f
-csw_out       large  351.04    73.69    690.93    16.79    0      0         proved       305889f
-csw_out       small  631.40    63.14    829.60    17.73    0      0         proved       305889f
-============  =====  ========  =======  ========  =======  =====  ========  ===========  ========
+============  =====  ========  =======  ========  =======  =====  ========  ===========
+Unit          Build  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
+============  =====  ========  =======  ========  =======  =====  ========  ===========
+csw_regs      large  544.45    76.78    784.88    17.10    0      0         proved
+csw_regs      small  538.60    77.98    774.99    16.84    0      0         proved
+csw_fetch     large  518.87    83.46    774.36    18.46    0      0         proved
+csw_fetch     small  611.73    84.71    817.57    19.16    0      0         proved
+csw_index     large  1,015.90  80.42    1,428.70  18.31    0      0         proved
+csw_index     small  1,090.28  83.00    1,464.73  18.98    0      0         proved
+csw_private   large  251.04    35.03    653.53    15.00    0      0         proved
+csw_private   small  652.39    74.86    836.99    14.39    0      0         proved
+csw_conflict  large  440.93    83.18    1,177.36  18.48    0      0         proved
+csw_conflict  small  788.44    82.46    1,316.31  19.03    0      0         proved
+csw_out       large  351.04    73.69    690.93    16.79    0      0         proved
+csw_out       small  631.40    63.14    829.60    17.73    0      0         proved
+============  =====  ========  =======  ========  =======  =====  ========  ===========
 
-Every row but the large csw_private comes from one call of
-``make pnr PNR_JOBS=3 PNR_CORES=2`` on commit ``305889f``, and every one of
-them passed. The large csw_private row comes from
-``make pnr-csw_private.large PNR_CORES=3`` on commit ``fc71427``, with its
-register files facing in pairs and the second hold repair in place.
+Every row here and the first three rows of the shared bin table below come
+from one call of ``make pnr`` on commit ``9b7a6eb``, in a clean clone, with
+its defaults of four runs at once and two cores each. The 15 runs took 955 s
+on eight cores, and every one of them passed. The twelve runs that also
+passed on commit ``305889f`` under the same settings (every row above but
+the large csw_private, and the bank alone) gave the same figures to the
+hundredth of a ps.
 
-On commit ``305889f`` the grid put the files of the large csw_private back
-to back in pairs, as it does for the two bin sets of a small bank. The
-router left 20 violations on M4 at their pin edges (spacing, end of line
-and shorts), and extraction refused the layout. Three earlier runs of the
-same RTL ended as follows:
+BC hold slack stays below the 20 ps repair margin in every unit, between
+8.53 and 19.16 ps. It is positive everywhere.
 
-* placed by the macro placer with the 2 um halo, about 1,300 violations on
-  M4 after nine router iterations, when the run was stopped;
-* placed by the macro placer with a 6 um halo across the pin edges, about
-  1,000 after six iterations, when the run was stopped;
-* with the grid script of commit ``429c024``, where pairs of files face each
-  other across one channel, and before ``hold.tcl`` was added, no router
-  violation and the routed netlist proved equal to the RTL, but BC hold
-  slack of -9.13 ps (WC setup 258.41, WC hold 23.91, BC setup 656.92). The
-  worst endpoints were register to register paths through one inverter.
+Before the large csw_private passed, its register files were placed in
+four other ways:
 
-With the files facing in pairs again and the second hold repair added, the
-unit routes clean and BC hold slack is 15.00 ps.
+* by the macro placer with the 2 um halo, about 1,300 violations on M4
+  after nine router iterations, when the run was stopped;
+* by the macro placer with a 6 um halo across the pin edges, about 1,000
+  after six iterations, when the run was stopped;
+* on the grid with the files of two lanes back to back (commit
+  ``305889f``), 20 violations on M4 at their pin edges (spacing, end of line
+  and shorts), after which extraction refused the layout;
+* on the grid with the files facing in pairs (commit ``429c024``), before
+  ``hold.tcl`` was added, no router violation and the routed netlist proved
+  equal to the RTL, but BC hold slack of -9.13 ps on register to register
+  paths through one inverter.
+
+With the files facing in pairs and the second hold repair, the unit routes
+clean and meets hold at both corners.
 
 Shared bins
 ~~~~~~~~~~~
@@ -249,11 +253,11 @@ Run                             Files  WC setup  WC hold  BC setup  BC hold  DRC
 ``csw_bins.large``              64     --        --       --        --       1,724  --        not run
 ==============================  =====  ========  =======  ========  =======  =====  ========  ===========
 
-Slack is in ps. The first three rows were measured by ``make pnr-<run>``
-on commit ``c34cf9a``, and the 4-bank and small runs gave the same figures
-as on commit ``f779fdb``, before the second hold repair was added. The full
-unit was measured on commit ``f779fdb``. It stops before sign-off timing,
-because extraction refuses a layout with shorts (33 of its violations).
+Slack is in ps. The first three rows come from ``make pnr`` on commit
+``9b7a6eb``, as above. The full unit was measured by
+``make pnr-csw_bins.large`` on commit ``f779fdb``. It stops before sign-off
+timing, because extraction refuses a layout with shorts (33 of its
+violations).
 
 We looked for the cause at the smallest size first. The bank alone, placed
 by the macro placer, routes clean, but the 4-bank unit shows the faults of
