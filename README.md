@@ -58,7 +58,7 @@ The specification is `doc/interface.rst`, and the register header is
 | `model/` | protocol models of the private bins and their flushes |
 | `mutants/` | deliberate test bugs: the table of one-line faults and the scripts that draw, run and prove them |
 | `syn/` | constraints, layout configuration and result summaries |
-| `scripts/` | generator of the twiddle table |
+| `scripts/` | generator of the twiddle table (`python3 scripts/gen_twiddle_rom.py`, needs mpmath) |
 | `tools/` | commands of the simulator, synthesis, router and equivalence checker; see `tools/README.rst` |
 
 ## Running
@@ -67,26 +67,39 @@ The test command is `make ci`, which `.ci/run` calls. It runs:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | Verilator `-Wall` and slang on both builds, and Verible's format check of `rtl/` |
 | `make test` | unit and top-level tests on both builds, with the throughput and latency measurements |
 | `make elab` | the synthesis tool reads each build and refuses latches, loops, undriven and multiply driven nets |
 | `make coverage` | every test again under Verilator, line and branch coverage of `rtl/` |
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | the 30 deliberate test bugs, each in a copy of the repository against its test |
 
-Outside CI: `make synth` (synthesis and slow-corner timing), `make pnr`
-(unit-by-unit layout), `make model` (protocol models) and
-`make spectral-cases` (rewrites the spectral test cases). The tools behind
-each target are listed in `tools/README.rst`.
+`.ci/run` on a clean clone with an empty `HOME` took 21 minutes (1,256 s) on this
+8-core machine, on commit `5444cb6`, while layout and gate-level runs
+shared the machine.
+
+Outside CI:
+
+| Target | What it does |
+|---|---|
+| `make synth` | synthesis of both builds whole, timed at the slow corner |
+| `make pnr` | layout unit by unit, timed at both corners, each routed netlist proved equal to its RTL |
+| `make gls` | each build synthesized whole, then a top-level test and a start from unknown state on the netlist |
+| `make gls-equiv` | the whole synthesized builds proved equal to their RTL |
+| `make formal-extra` | proofs that do not finish within the time-out of `make formal` |
+| `make model` | protocol models of the private bins |
+| `make spectral-cases` | rewrites the spectral test cases (needs NumPy) |
+
+The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures from `make test` (the `top-<build>-measure` and
-`top-<build>-measure-spectral` tests): 256x256 random 12-bit pixels on
-bus-aligned rows, 120-cycle read and write response latency, no
+Figures from `make test` on commit `5444cb6` (the `top-<build>-measure`,
+`-measure-spectral` and `-measure-direct` tests): 256x256 random 12-bit
+pixels on bus-aligned rows, 120-cycle read and write response latency, no
 backpressure, registers at reset values. Throughput is pixels over the cycles
 from the first to the last pixel beat accepted. Latency runs from the last
-pixel beat accepted to the interrupt, with every private bin dirty.
+pixel beat accepted to the interrupt.
 
 | Measurement | Large | Target | Small | Target |
 |---|---|---|---|---|
@@ -95,20 +108,78 @@ pixel beat accepted to the interrupt, with every private bin dirty.
 | Random 8-bit rows 5 bytes off alignment, pixels a cycle | 16.00 | 15.5 | 3.94 | 3.8 |
 | Random pixels, 4,096 (small: 1,024) shared bins, pixels a cycle | 12.59 | 10 | 4.00 | 2.5 |
 | Private job with a sweep every 4,096 (small: 600) cycles, pixels a cycle | 15.52 | 15.5 | 3.86 | 3.8 |
-| Completion latency, private histogram, cycles | 347 | 400 | 251 | 400 |
+| Completion latency, private histogram, every private bin dirty, cycles | 347 | 400 | 251 | 400 |
 | Completion latency, spectral N 64 with 8 pairs, 8-bit pixels, cycles | 380 | 400 | **453** | 400 |
+| Completion latency, direct histogram over every shared bin, cycles | 1,190 | 1,225 | 1,178 | 1,226 |
 
-Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth`, details in
-`doc/synthesis.rst`):
+The 400-cycle limit is the requirement's, for a job with every private entry
+dirty. A job that writes more output beats is bounded by the interface
+specification (Performance) at 80 cycles plus its output beats plus the
+write response latency, which the last row checks.
+
+Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth` on commit
+`cd81442`, details in `doc/synthesis.rst`):
 
 | Build | Worst slack | Cells | Macros |
 |---|---|---|---|
-| large | +955.8 ps | 234,031 | 80 `fakeregfile_128x64` |
-| small | +132.0 ps | 111,122 | 16 `fakeregfile_128x64` |
+| large | +892.5 ps | 236,802 | 80 `fakeregfile_128x64` |
+| small | +16.3 ps | 111,218 | 16 `fakeregfile_128x64` |
 
-Coverage and proofs are described in `doc/coverage.rst` and
-`doc/formal.rst`; the last `make coverage` gave 98.3% of lines and 99.6% of branches of
-`rtl/` over both builds, with no exclusion.
+The small build's worst path is the side-bin accumulate of csw_bins, which
+keeps 1,314.6 ps of slack when the unit is synthesized alone
+(`doc/synthesis.rst` gives both runs).
+
+Layout (`make pnr`, details and every figure in `doc/synthesis.rst`) runs
+unit by unit, because each build is far past 40,000 cells. Each unit is
+synthesized alone with its build's parameters and laid out from one config
+and one SDC, timed at the WC and BC corners, and its routed netlist is
+proved equal to its RTL. `make pnr` passed on commit `9b7a6eb`: all 15 runs
+(every unit of both builds, with csw_bins of the large build at reduced size)
+route with no router violation and no unrouted net, meet setup and hold at
+both corners and are proved equal to their RTL. The least setup slack is
+251.0 ps at WC (large csw_private) and the least hold slack 8.5 ps at BC
+(csw_bins).
+
+Gate level (`make gls` and `make gls-equiv` on commit `cd81442`): the `mixed` test (20 jobs on both paths and
+both modes) passed on both netlists with the testbench's scoreboard, and
+both netlists, started from unknown state, left reset with every control
+output known and ran a job to its completion record. Each whole synthesized
+build was proved equal to its RTL (large in 219 s, small in 75 s).
+
+Proofs (`make formal` on commit `5444cb6`, described in `doc/formal.rst`):
+all 25 tasks passed in about two minutes on 8 cores. Thirteen are proofs
+for every state by k-induction, eight are bounded at depths of 8 to 25
+cycles, and four show by cover traces what the bounded depths reach.
+
+Coverage (`make coverage` on commit `5444cb6`, described in
+`doc/coverage.rst`): 98.7% of the lines and 99.1% of the
+branches of `rtl/` over both builds (large 98.7% and 98.7%, small 98.5% and
+97.4%), with no exclusion. 169 of 173 covergroup bins and 77 of 90 cover
+properties were hit.
+
+Mutants (`make mutants` on commit `5444cb6`): 27 of the 30 deliberate test bugs were caught
+by their tests, M13 was proved equivalent to the design, and M16 and M17 are
+waived with their reasons in `mutants/waivers.txt`.
+
+## Release 1.0
+
+Release 1.0 is the first release of the block. The `VERSION` register reads
+`0x00010000` (major 1, minor 0). It contains every feature of the
+requirements in both builds: histograms on the private and direct paths with
+tiles and side bins, spectral jobs with the combine step, two bin sets, the
+descriptor and completion queues, the interrupt, and every error case of the
+specification. No data corruption or hang is known. The items below are
+missed targets, limits of the proofs and layouts at reduced size, and each
+names its test or run.
+
+Checks that were not run for this release:
+
+- a gate-level simulation with timing (the netlist runs use zero delays and
+  no timing annotation), and the bound RTL checkers on the netlist;
+- a layout of either build whole, and of the full large csw_bins (see below);
+- design rule and layout-versus-schematic checks beyond the router's own
+  (the ASAP7 flow has no sign-off deck here), power and IR-drop analysis,
+  and scan insertion.
 
 ## Known issues
 
@@ -117,35 +188,41 @@ in `make test` and are reported there, but do not fail it.
 
 - `top-small-measure-spectral`: the small build's full spectral job (N 64,
   8 pairs, 272 output words on the 64-bit bus) completes 453 cycles after its
-  last pixel beat, against 400. Its 272 write beats and the 120-cycle write
-  response alone take 392 cycles. The large build takes 380.
-- `make formal`: the conservation proofs are bounded, not complete. The
-  private bin account is proved at the marker to depth 14 (about nine cycles
-  of traffic after reset and the clear), the conflict total to depth 8 and
-  the shared bins to depth 19. The conflict unit's stage balances and its
-  marker and set order are proved unbounded by induction. The per-cycle
-  private account and the conflict queue account do not finish and are kept
-  outside the target (`make formal-extra`, where they fail by time-out).
-- `make pnr`: the layout runs unit by unit, because each build is far past
-  40,000 cells. csw_bins is signed off at reduced size, the bank alone at the
-  large size and a unit of 4 banks of the large size. The full large unit
-  leaves 1,724 router violations at the register file pin edges
-  (`make pnr-csw_bins.large`, commit `f779fdb`) and is left out of
-  `make pnr`. Every other unit of both builds routes clean, meets setup
-  and hold at WC and BC and is proved equal to its RTL, except the large
-  csw_private, where the router leaves 20 violations at the register file
-  pin edges (`make pnr`, commit `305889f`). With its files facing in pairs
-  it routed clean, but missed hold at BC by 9.13 ps before the second hold
-  repair was added. `doc/synthesis.rst` gives every run.
-- Not yet run: a gate-level simulation of a synthesized netlist (one
-  top-level test, and leaving reset from unknown state with every control
-  output known), and an equivalence proof of the whole synthesized builds.
-  The routed units listed in `doc/synthesis.rst` were proved equal to their
-  RTL.
+  last pixel beat, against the requirement's 400. Its 272 write beats and the
+  120-cycle write response alone take 392 cycles. It meets the specification's
+  bound for a job of that many beats (472). The large build takes 380.
+- `make pnr-csw_bins.large`: the full large csw_bins (64 register files)
+  leaves 1,724 router violations at the register file pin edges (commit
+  `f779fdb`), after two placement changes that brought it down from 2,436.
+  `make pnr` signs csw_bins off at reduced size instead: the bank alone at
+  the large size and a unit of 4 banks of the large bank size, lanes and bus
+  width, as `syn/layout/runs.mk` says.
+- `make formal`: the proofs run at 2 lanes and 8 bins with narrow widths, and
+  several are bounded or hold only modulo a narrow account:
+  - csw_private: conservation per bin follows from accounts proved by
+    induction, with the ledger at 2 bits inside `make formal` (modulo 4) and
+    at 3 bits only in `make formal-extra`. The step from those accounts to
+    conservation is argued in `doc/formal.rst`, not checked by the tool. Job
+    completion, marker order and the marker bound are bounded at depth 16
+    (18 outside the target).
+  - csw_conflict: the total balance is proved by induction modulo 4 and to
+    depth 8 modulo 16. The 4-bit ledger and queue accounts do not finish and
+    stay in `make formal-extra`. With two lanes the merge's 3:2 compressor is
+    in no proof, and only simulation (`conflict-merge-large` and the
+    large-build top-level tests) exercises it.
+  - The joint proof of csw_private, csw_conflict and csw_bins is bounded at
+    depth 25, which reaches the first drains but no clamped bin and no second
+    job in a set. Clamps are checked in its simulation.
+  - The fetch order proofs are bounded at depth 16.
 - The protocol model of the private pipeline (`make model`) uses weights of
   +1 and at most two pixel beats a job to stay within five minutes; its header
   lists what it leaves out.
 - Merges, bank conflicts and flush races are counted by bound cover modules
-  in the simulator's runs; the three conflict points that need a full bank
-  queue at the top level (a lane held, `bank_ready` low with entries waiting,
-  a marker waiting for room) are hit only in the conflict unit tests.
+  in the simulator's runs. Six cover properties that need a full bank queue
+  or a flush race at one exact cycle (a lane held by a full queue,
+  `bank_ready` low with entries waiting, a marker waiting for room, a sweep
+  pass dropped, a threshold at the end flush read, a threshold with a sweep
+  flush) are hit only in the unit tests.
+- The completion bound of direct jobs holds for a job alone in the block
+  with no write backpressure. The longest direct job measured took 69 cycles
+  over its output beats and write latency, against the 80 allowed.
