@@ -255,7 +255,8 @@ Run                             Files  WC setup  WC hold  BC setup  BC hold  DRC
 
 Slack is in ps. The first three rows come from ``make pnr`` on commit
 ``9b7a6eb``, as above. The full unit was measured by
-``make pnr-csw_bins.large`` on commit ``f779fdb``. It stops before sign-off
+``make pnr-csw_bins.large`` on commit ``f779fdb``, and again on commit
+``9b7a6eb`` with the same count. It stops before sign-off
 timing, because extraction refuses a layout with shorts (33 of its
 violations).
 

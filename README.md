@@ -192,8 +192,9 @@ in `make test` and are reported there, but do not fail it.
   120-cycle write response alone take 392 cycles. It meets the specification's
   bound for a job of that many beats (472). The large build takes 380.
 - `make pnr-csw_bins.large`: the full large csw_bins (64 register files)
-  leaves 1,724 router violations at the register file pin edges (commit
-  `f779fdb`), after two placement changes that brought it down from 2,436.
+  leaves 1,724 router violations at the register file pin edges (commits
+  `f779fdb` and `9b7a6eb`), after two placement changes that brought it
+  down from 2,436.
   `make pnr` signs csw_bins off at reduced size instead: the bank alone at
   the large size and a unit of 4 banks of the large bank size, lanes and bus
   width, as `syn/layout/runs.mk` says.
