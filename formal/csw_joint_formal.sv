@@ -288,29 +288,20 @@ module csw_joint_formal #(
   // payload until accepted. A marker carries no lanes, a lane has at most one side bit, and
   // every weight of a job has the job's sign, so that clamping each add gives the clamped
   // total.
-  reg                             upd_hold_reg;
-  reg [                      1:0] upd_flags_reg;
-  reg [                LANES-1:0] upd_lane_valid_reg;
-  reg [              2*LANES-1:0] upd_side_reg;
-  reg [LANES*BIN_INDEX_WIDTH-1:0] upd_bin_reg;
-  reg [   LANES*WEIGHT_WIDTH-1:0] upd_weight_reg;
+  wire upd_stable;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      upd_hold_reg <= 1'b0;
-    end else begin
-      upd_hold_reg <= upd_valid && !upd_ready;
-    end
-    upd_flags_reg <= {upd_marker, upd_read_error};
-    upd_lane_valid_reg <= upd_lane_valid;
-    upd_side_reg <= upd_side;
-    upd_bin_reg <= upd_bin;
-    upd_weight_reg <= upd_weight;
-  end
-
-  wire upd_stable = !upd_hold_reg || (upd_valid && {upd_marker, upd_read_error} == upd_flags_reg &&
-      upd_lane_valid == upd_lane_valid_reg && upd_side == upd_side_reg &&
-      upd_bin == upd_bin_reg && upd_weight == upd_weight_reg);
+  csw_formal_hold #(
+      .WIDTH(2 + LANES + 2 * LANES + LANES * BIN_INDEX_WIDTH + LANES * WEIGHT_WIDTH)
+  ) u_upd_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(upd_valid),
+      .ready(upd_ready),
+      .payload({upd_marker, upd_read_error, upd_lane_valid, upd_side, upd_bin, upd_weight}),
+      .stable(upd_stable),
+      .held_reg(),
+      .payload_reg()
+  );
 
   reg     lanes_legal;
   integer rule_lane;

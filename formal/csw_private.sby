@@ -51,17 +51,17 @@ deep: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-pipeline: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=1
-lanes: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=1
-stages: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=66
-tree: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=4
-fifo: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=8
-ledger: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=16 -G BALANCE_WIDTH=2
-ledgerwide: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=144
-total: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=48
-job: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=12
-deep: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=12
-reach: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_private_formal.sv --top csw_private_formal -G CHECK=0
+pipeline: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=1
+lanes: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=1
+stages: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=66
+tree: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=4
+fifo: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=8
+ledger: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=16 -G BALANCE_WIDTH=2
+ledgerwide: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=144
+total: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=10 -G ACCOUNT_CHECK=48
+job: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=12
+deep: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=12
+reach: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_private_tree.v csw_private_lane.v csw_private.v csw_formal_hold.sv csw_private_formal.sv --top csw_private_formal -G CHECK=0
 prep -top csw_private_formal
 memory_map
 opt -fast
@@ -73,4 +73,5 @@ rtl/common/csw_ram_1r1w.v
 rtl/csw_private_tree.v
 rtl/csw_private_lane.v
 rtl/csw_private.v
+formal/csw_formal_hold.sv
 formal/csw_private_formal.sv

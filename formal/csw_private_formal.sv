@@ -155,29 +155,24 @@ module csw_private_formal #(
   // Weights are free over their narrow range. Bins stay inside the private
   // range, as the index unit guarantees for private jobs, and direct jobs are
   // held to the same bins so that one balance covers both paths.
-  reg                             upd_hold_reg;
-  reg [                      1:0] upd_flags_reg;
-  reg [                LANES-1:0] upd_lane_valid_reg;
-  reg [              2*LANES-1:0] upd_side_reg;
-  reg [LANES*BIN_INDEX_WIDTH-1:0] upd_bin_reg;
-  reg [   LANES*WEIGHT_WIDTH-1:0] upd_weight_reg;
+  localparam HOLD_WIDTH = 2 + LANES + 2 * LANES + LANES * BIN_INDEX_WIDTH + LANES * WEIGHT_WIDTH;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      upd_hold_reg <= 1'b0;
-    end else begin
-      upd_hold_reg <= upd_valid && !upd_ready;
-    end
-    upd_flags_reg <= {upd_marker, upd_read_error};
-    upd_lane_valid_reg <= upd_lane_valid;
-    upd_side_reg <= upd_side;
-    upd_bin_reg <= upd_bin;
-    upd_weight_reg <= upd_weight;
-  end
+  wire                  upd_stable;
+  wire                  upd_held;
+  wire [HOLD_WIDTH-1:0] upd_held_payload;
 
-  wire upd_stable = !upd_hold_reg || (upd_valid && {upd_marker, upd_read_error} == upd_flags_reg &&
-      upd_lane_valid == upd_lane_valid_reg && upd_side == upd_side_reg &&
-      upd_bin == upd_bin_reg && upd_weight == upd_weight_reg);
+  csw_formal_hold #(
+      .WIDTH(HOLD_WIDTH)
+  ) u_upd_hold (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(upd_valid),
+      .ready(upd_ready),
+      .payload({upd_marker, upd_read_error, upd_lane_valid, upd_side, upd_bin, upd_weight}),
+      .stable(upd_stable),
+      .held_reg(upd_held),
+      .payload_reg(upd_held_payload)
+  );
 
   reg lanes_legal;
   integer rule_lane;
@@ -714,7 +709,7 @@ module csw_private_formal #(
   wire support_fifo = dut.g_out[0].g_lead.u_out.count_reg <= OUT_DEPTH &&
       out_used == dut.g_out[0].g_lead.u_out.count_reg[OUT_POINTER_WIDTH-1:0] &&
       dut.g_out[0].g_lead.u_out.count_reg + stages_busy <= OUT_DEPTH;
-  wire support_end = !dut.end_active_reg || (upd_hold_reg && upd_flags_reg[1]);
+  wire support_end = !dut.end_active_reg || (upd_held && upd_held_payload[HOLD_WIDTH-1]);
   wire support_all = support_init && support_aligned && support_reads && support_range &&
       support_flush_range && support_fifo && support_end;
 

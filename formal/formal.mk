@@ -55,8 +55,8 @@ FORMAL_SIM_SEED := 21
 FORMAL_SIM_CONFLICT := +incdir+rtl/include rtl/common/csw_skid.v rtl/csw_conflict_tree.v \
   rtl/csw_conflict_queue.v rtl/csw_conflict.v formal/csw_conflict_formal.sv formal/csw_conflict_sim_tb.sv
 FORMAL_SIM_PRIVATE := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v \
-  rtl/csw_private_tree.v rtl/csw_private_lane.v rtl/csw_private.v formal/csw_private_formal.sv \
-  formal/csw_private_sim_tb.sv
+  rtl/csw_private_tree.v rtl/csw_private_lane.v rtl/csw_private.v formal/csw_formal_hold.sv \
+  formal/csw_private_formal.sv formal/csw_private_sim_tb.sv
 FORMAL_SIM_BINS := +incdir+rtl/include rtl/common/csw_ram_1r1w.v rtl/csw_bins_bank.v rtl/csw_bins.v \
   formal/csw_bins_formal.sv formal/csw_bins_sim_tb.sv
 FORMAL_SIM_FETCH := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_fetch_align.v rtl/csw_fetch.v \
@@ -64,7 +64,7 @@ FORMAL_SIM_FETCH := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_fetch_alig
 FORMAL_SIM_JOINT := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v \
   rtl/common/csw_skid.v rtl/csw_private_tree.v rtl/csw_private_lane.v rtl/csw_private.v \
   rtl/csw_conflict_tree.v rtl/csw_conflict_queue.v rtl/csw_conflict.v rtl/csw_bins_bank.v \
-  rtl/csw_bins.v formal/csw_joint_formal.sv formal/csw_joint_sim_tb.sv
+  rtl/csw_bins.v formal/csw_formal_hold.sv formal/csw_joint_formal.sv formal/csw_joint_sim_tb.sv
 FORMAL_SIM_TESTS := formal-sim-private formal-sim-conflict formal-sim-bins
 FORMAL_SIM_TESTS += formal-sim-joint formal-sim-fetch
 
