@@ -50,7 +50,14 @@ done
 if [ -n "$(find "$dir" -maxdepth 1 -name '*.cpp' -size +3M)" ]; then
   OPT_FLAGS[0]=OPT_FAST=-O0
 fi
-if ! ${MAKE:-make} --no-print-directory -C "$dir" -f "V$top.mk" "${OPT_FLAGS[@]}" "V$top" >>"$log" 2>&1; then
+built=0
+${MAKE:-make} --no-print-directory -C "$dir" -f "V$top.mk" "${OPT_FLAGS[@]}" "V$top" >>"$log" 2>&1 && built=1
+
+# CLEAN UP
+# A build folder holds about 250 MB of generated C++, objects and precompiled headers, and
+# a full run makes over sixty of them, so only the binary and the build log are kept.
+find "$dir" -mindepth 1 -maxdepth 1 ! -name "V$top" ! -name build.log -exec rm -rf {} +
+if [ $built -eq 0 ]; then
   echo "FAIL build $label, see $log"
   grep -m 10 -E '%Error|error:' "$log" | sed 's/^/    /'
   exit 1
