@@ -16,6 +16,7 @@ BUILDS := large small
 TESTS :=
 include $(sort $(wildcard dv/units/*/unit.mk))
 include $(wildcard dv/tb/tests.mk)
+include $(wildcard dv/tb/regress.mk)
 
 # Coverage, formal proofs and protocol models
 include $(wildcard dv/coverage/coverage.mk formal/formal.mk model/model.mk dv/gls/gls.mk)
