@@ -157,10 +157,20 @@ Layout
 ------
 
 Every signal pin of the register file lies on one long edge. The layout
-config places the two register files of a bank back to back, pin edges
-outward, in a grid of pairs with wide channels between them. Each pin edge
-lies on an M4 track, halfway between two M5 tracks and 2 um from the M5
-power stripes. The small build then routes with no DRC violation.
+config places the files in a grid of pairs with a 3 um halo, every pin on an
+M4 track and every pin edge about 2 um from the M5 stripes.
+
+* In the large build the two files of a set share their write data and
+  address pins, so they face each other across one channel.
+* In the small build the two sets of a bank stand back to back with their
+  pins outward, each pin edge halfway between two M5 tracks.
+
+The small unit, the bank alone and a unit of 4 banks of the large bank size
+route with no router violation and meet timing at both corners. The full
+large unit (64 files) leaves 1,724 router violations at the pin edges
+(``make pnr-csw_bins.large`` on commit ``9b7a6eb``), so the unit is signed
+off at the reduced sizes. The synthesis and timing notes (Layout, Shared
+bins) give every run.
 
 Verification
 ------------
