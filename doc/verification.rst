@@ -232,7 +232,10 @@ private bins either, so the specification bounds it by 472 cycles. The test
 still holds it to the requirement's 400 cycles, which it misses, and it stays
 on the known-issues list.
 
-Latency results of ``make test`` on commit ``914bed9``:
+The latencies below were measured by ``make test`` (``top-<build>-measure``,
+``-measure-spectral`` and ``-measure-direct``) on commit ``746bef6``, in the
+run of ``.ci/run``. The run on commit ``914bed9``, before the last RTL
+changes, gave the same figures.
 
 =====================================  =====  =====  =====  ===========
 Job                                    Large  Bound  Small  Bound
@@ -255,7 +258,7 @@ queues. The direct histograms took 45 (large) and 32 (small) cycles beyond
 ``B + L``. A spectral job drains slower, because its index unit holds each
 group for ``P`` cycles and up to two 8-bit groups wait in the fetch unit
 behind the last beat. We ran a variant of
-``measure-direct`` on the same commit over 42 direct spectral jobs of the
+``measure-direct`` on commit ``914bed9`` over 42 direct spectral jobs of the
 small build (N of 18, 34, 62 and 64, 3 to 8 pairs, 8- and 16-bit pixels, rows
 0, 3 and 6 bytes off alignment). The longest took 69 cycles beyond ``B + L``,
 at N = 18 and 34 with 8 pairs, 8-bit pixels and rows 6 bytes off. The variant
