@@ -353,47 +353,56 @@ flush cannot come at offset 1, because the marker takes a cycle.
 Results
 ~~~~~~~
 
-We ran the private and conflict unit tests on both builds (32 runs) and the 24
-top-level tests on the large build, all with the cover modules, in the
-simulator. Every run passed. The points were hit as follows:
+The table below comes from the ``CSW_COVER`` lines of ``make test`` on
+commit ``746bef6``, in the run of ``.ci/run``. It covers the private and
+conflict unit tests of both builds (36 runs) and the 35 top-level tests of
+both builds (70 runs), all with the cover modules. Every run passed except ``top-small-measure-spectral``, which
+misses its latency target (a known issue) and still printed its counts. A
+test is listed when it hit every bin of the point in one build.
 
 ===========================  =================================================
 Point                        Hit by
 ===========================  =================================================
-largest group, every bin     conflict merge, replay and reset (large),
-                             hist-random, hist-tiles, hist-private, 8 more
-distinct bins, every bin     conflict merge, replay and reset (large),
-                             hist-random, hist-tiles, hist-offsets, 5 more
-side lanes merged, 1 and 2   conflict merge, replay and reset, hist-random,
-                             hist-tiles, read-error, write-stall, 2 more
-replay cycles, every bin     conflict replay, reset, stress (small),
-                             throughput (large), hist-hazard, measure
+largest group, every bin     conflict merge, replay, reset, throughput;
+                             29 top-level tests (hist-random, hist-tiles, ...)
+distinct bins, every bin     conflict merge, replay, reset; 25 top-level tests
+                             (hist-random, hist-offsets, ...)
+side lanes merged, 1 and 2   conflict merge, replay, reset; 17 top-level tests
+                             (hist-random, read-error, write-stall, ...)
+replay cycles, every bin     conflict replay, reset, stress, throughput,
+                             hist-hazard, measure, measure-direct, reset-reads,
+                             reset-replay
 queue full                   conflict merge, replay, reset, stress,
-                             hist-full-bins, hist-hazard, hist-wrap, measure
-lane held, ports             conflict merge, replay, reset, stress,
-                             hist-full-bins, hist-hazard, hist-random, measure
+                             throughput; 17 top-level tests (hist-flat,
+                             hist-full-bins, hist-hazard, measure, ...)
+lane held, ports             the same tests as queue full
 lane held, full queue        conflict merge, replay, reset, stress
-bank_ready low               conflict merge, replay, reset
+bank_ready low               conflict merge, replay, reset, stress
 marker waiting               conflict replay, reset, stress
 same bin, spacing 1 to 5     private spacing, random, hot-sweep, throughput,
-                             hist-private, hist-hazard, hist-sweep, hist-flat
+                             back-to-back, pipeline-full; 19 top-level tests
+                             (hist-private, hist-hazard, hist-flat, ...)
 sibling bin, spacing 1 to 5  private spacing, back-to-back, pipeline-full,
-                             hist-private, hist-hazard, spectral-random
-after flush, spacing 1 to 5  private flush-race, hot-sweep, random, hist-sweep
+                             model-flush-then-sibling and 3 more; 21
+                             top-level tests (hist-private, spectral-random,
+                             ...)
+after flush, spacing 1 to 5  private flush-race, hot-sweep, random and 4 more,
+                             hist-sweep
 threshold vs end flush       offsets 2 to 5, private end-race (offset 2 also
                              in flush-race)
 threshold vs sweep           offsets 1 to 5, private sweep-race
 sweep pass dropped           private back-to-back, model-flush-then-sibling,
-                             hist-sweep
-sweep takes a pixel slot     private flush-race, hot-sweep, back-to-back,
-                             hist-sweep, hot-bin, measure
+                             random and 3 more
+sweep takes a pixel slot     private flush-race, hot-sweep, back-to-back and
+                             5 more, hist-sweep, hot-bin, measure
 ===========================  =================================================
 
 The small build has 4 lanes, so its groups and distinct bins stop at 3 to 4.
-In the top-level tests ``bank_ready`` was never low with an entry waiting, no
-lane was held by a full queue and no marker waited for room. Those three
-points are hit in the conflict unit tests only, whose bank side drops
-``bank_ready`` at random.
+Six points are never hit in the top-level tests: a lane held by a full
+queue, ``bank_ready`` low with an entry waiting, a marker waiting for room,
+a dropped sweep pass and both threshold races. The first three are hit in
+the conflict unit tests, whose bank side drops ``bank_ready`` at random, and
+the last three in the private unit tests.
 
 The two race points need their own stimulus. ``sweep-race`` charges a bin
 to just under 2^22 right after a sweep pass (period 161 cycles) and moves the
