@@ -189,7 +189,8 @@ Test                       Content
 
 Measured surviving updates per cycle on random bins over all shared bins,
 ``bank_ready`` always high, 4,000 beats (the throughput test fails below 12
-and 3):
+and 3), by ``make test-conflict-throughput-large`` and
+``test-conflict-throughput-small`` on commit ``746bef6``:
 
 =====================  ===========  ===========
 Result                 Large build  Small build
@@ -204,7 +205,8 @@ Timing and area
 ---------------
 
 We synthesize the unit alone with each build's parameters at the slow corner
-and 2,604 ps (``make synth SYNTH_UNITS=csw_conflict``):
+and 2,604 ps. The figures come from ``make synth-csw_conflict.<build>``, run
+by ``make pnr`` on commit ``9b7a6eb``:
 
 =====  ===========  ======  =========
 Build  Worst slack  Cells   Registers
@@ -213,14 +215,15 @@ large  1,037 ps     83,690  9,786
 small  1,141 ps     17,611  3,459
 =====  ===========  ======  =========
 
-Every one of the 200 worst endpoints starts at ``bank_ready`` with the 781 ps
-input budget and ends at the stage C loop registers or the queue counts. The
-bank queue storage (16 x 8 entries of 43 bits) and the lane to rank crossbar
-are about half of the large build's cells.
+Every one of the 200 worst endpoints of the large build starts at
+``bank_ready`` with the 781 ps input budget. They end at the bank queue
+storage, pointers and counts (113), the stage C registers (85) and the side
+output (2). The bank queue storage (16 x 8 entries of 43 bits) and the lane
+to rank crossbar are about half of the large build's cells.
 
-In the whole large design (``make synth SYNTH_BUILDS=large``) the worst path
-inside the unit runs from ``c_bank_reg`` into a queue count with 1,138 ps of
-slack. The second payload slot costs about 600 registers. The admission
-result must not reach the enables of the wide stage B and input skid
-registers, because in the whole design that fan-out missed the period by
-215 ps.
+In the whole large design (``make synth SYNTH_BUILDS=large`` on commit
+``cd81442``) no endpoint of the unit is among the 200 worst, whose slack
+reaches 1,165 ps. The second payload slot costs about 600 registers. The
+admission result must not reach the enables of the wide stage B and input
+skid registers, because in the whole design that fan-out missed the period
+by 215 ps.
