@@ -104,7 +104,9 @@ Cycle  Work
 
 The unit synthesizes alone with its large-build parameters to 43,000 cells
 and 16 macros, with 817 ps of slack at 384 MHz at the slow corner before
-layout (33,000 cells and 849 ps in the small build). The worst paths run from
+layout (33,000 cells and 849 ps in the small build). These figures come from
+``make synth-csw_private.<build>``, run by ``make pnr`` on commit
+``9b7a6eb``. The worst paths run from
 ``upd_valid`` and ``upd_marker`` through the op select.
 
 Ops
@@ -138,9 +140,10 @@ Sweep and end flush
   behind it. Because the dirty marks are made at issue, the end flush need
   not wait for the job's ops to leave the pipeline. Forwarding gives each
   flush the values of the ops ahead of it.
-* Measured in the unit testbench with every word dirty in every lane, the
-  marker leaves 135 cycles after it arrives in the large build and 39 in the
-  small build.
+* Measured by ``make test-private-completion-large`` and
+  ``test-private-completion-small`` on commit ``746bef6``, with every word
+  dirty in every lane, the marker leaves 135 cycles after it arrives in the
+  large build and 39 in the small build.
 
 What the models found
 ---------------------
@@ -150,7 +153,7 @@ private word and 2 bin sets. The message model covers csw_private, the
 csw_conflict bank queues and csw_bins as atomic steps. The pipeline model
 covers the stages above and the csw_bins accumulate pipeline cycle by cycle.
 Each model's header says what it leaves out. Both pass (about 1.2 and 1.4
-million states, 86 s and 115 s in ``make model``).
+million states, 86 s and 115 s in ``make model`` on commit ``a5ef4b7``).
 
 * The dispatcher must not start a job on a set before that set has been read
   out. Our first message model let it, and a bank saw the new job's update
@@ -208,4 +211,5 @@ Test                            Case
 ``model-*``                     the model counterexamples above
 ==============================  ===============================================
 
-Measured: 4,096 beats in 4,096 cycles in both builds.
+``make test-private-throughput-large`` and ``test-private-throughput-small``
+measured 4,096 beats in 4,096 cycles on commit ``746bef6``.
