@@ -160,9 +160,9 @@ Test                     Content
                          later job checked as above
 =======================  ==========================================================
 
-Measured on both builds by ``make test-fetch-throughput-large``,
-``test-fetch-throughput-small``, ``test-fetch-held-large`` and
-``test-fetch-held-small`` on commit ``39072bb``: 1.0 groups a cycle on the
-throughput ROI (16 and 4 pixels a cycle from the first to the last beat
-taken), and two groups left after the last beat in the held test, the last
-one 16 cycles later.
+On commit ``746bef6``, ``make test-fetch-throughput-large`` and
+``test-fetch-throughput-small`` measured 1.0 groups a cycle on the throughput
+ROI (16 and 4 pixels a cycle from the first to the last beat taken). In
+``test-fetch-held-large`` and ``test-fetch-held-small`` two groups were left
+after the last beat, the last one 16 cycles later. Commit ``39072bb``, before
+the last change to the unit, gave the same figures.
