@@ -74,9 +74,12 @@ Unit results
 Slack in ps at the slow corner. Every row comes from the unit synthesis that
 ``make pnr`` runs first (``make synth-<unit>.<build>``, the same step as
 ``make synth SYNTH_UNITS=<unit> SYNTH_BUILDS=<build>``) on commit
-``305889f``, except the full large csw_bins, which ``make pnr`` leaves out
-and which was synthesized alone on commit ``cd81442``. The RTL did not
-change between the two commits.
+``9b7a6eb``, in the call that gave the layout tables below. The full large
+csw_bins, which ``make pnr`` leaves out, comes from
+``make pnr-csw_bins.large`` on the same commit. The unit runs of ``make pnr``
+on commit ``305889f`` and the full large csw_bins synthesized alone on
+commit ``cd81442`` gave the same figures, and the RTL did not change
+between these commits.
 
 ===============================  ===========  =======  ======
 Run                              Worst slack  Cells    Macros
@@ -181,9 +184,9 @@ Every row here and the first three rows of the shared bin table below come
 from one call of ``make pnr`` on commit ``9b7a6eb``, in a clean clone, with
 its defaults of four runs at once and two cores each. The 15 runs took 955 s
 on eight cores, and every one of them passed. The twelve runs that also
-passed on commit ``305889f`` under the same settings (every row above but
-the large csw_private, and the bank alone) gave the same figures to the
-hundredth of a ps.
+passed on commit ``305889f``, with the same config but three runs at once
+(every row above but the large csw_private, and the bank alone), gave the
+same figures to the hundredth of a ps.
 
 BC hold slack stays below the 20 ps repair margin in every unit, between
 8.53 and 19.16 ps. It is positive everywhere.
