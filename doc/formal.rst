@@ -174,8 +174,8 @@ reach       smtbmc yices     20               about 16 s    all five reached
 ==========  ===============  ===============  ============  =======================
 
 The run times were measured with ``make formal-csw_private.TASK`` on commit
-1fcee62, ten tasks at once on eight cores shared with other jobs, and for
-ledgerwide on commit 5f562a0 alone. The deep and ledgerwide tasks run with
+``1fcee62``, ten tasks at once on eight cores shared with other jobs, and for
+ledgerwide on commit ``5f562a0`` alone. The deep and ledgerwide tasks run with
 ``make formal-extra``, because they came close to the 300-second time-out
 in earlier runs on busier cores (225 s and 202 s). The others are in ``make
 formal``.
@@ -358,7 +358,7 @@ queues   smtbmc bitwuzla   k-induction, 2  over 5 min   undecided
 =======  ================  ==============  ===========  =================
 
 Run times are from the ``make formal-csw_conflict.TASK`` targets of commit
-954d9d4, run with the shared bin tasks four at a time on a machine that
+``954d9d4``, run with the shared bin tasks four at a time on a machine that
 other jobs kept busy. The order properties and the accounts of the skid
 buffer, stages B and C and the side output are proved for every reachable
 state. On the same machine under a heavier load, the order to side tasks
@@ -515,7 +515,7 @@ reach    smtbmc yices      28              about 35 s   all covers reached
 =======  ================  ==============  ===========  ==================
 
 Run times are from ``make formal-csw_bins.prove`` and
-``make formal-csw_bins.reach`` on commit 954d9d4, run together with the
+``make formal-csw_bins.reach`` on commit ``954d9d4``, run together with the
 conflict tasks four at a time on a machine that other jobs kept busy. The covers are reached at steps 7 to 11 (the five
 spacings), 13 (a read beside an update of the other set), 15 (a read of a bin
 with updates) and 18 (a read of a clamped bin).
@@ -538,10 +538,10 @@ Joint bin path
 
 The joint harness (``formal/csw_joint_formal.sv``) connects csw_private,
 csw_conflict and csw_bins as the top level does, at two lanes, eight private
-bins, eight shared bins, two banks and a 64-bit data bus. The private widths
-are those of the private bin harness and the bin width that of the shared bin
-harness, so a private bin crosses its threshold after a few updates and a
-shared bin clamps after a few beats:
+bins, eight shared bins, two banks and a 64-bit data bus. The private values
+are 4 bits wide, one bit wider than in the private bin harness, and the bin
+width is that of the shared bin harness, so a private bin crosses its
+threshold after a few updates and a shared bin clamps after a few beats:
 
 =========================  =====  ========
 Parameter                  Value  Default
@@ -725,9 +725,10 @@ when the count is not zero.
   watched bin, with every property switched on, weights from -2 to 1, random
   resets, job pushes, markers and ``acc_ready`` from 10% to 100%. It requires
   markers to have left, a threshold crossing during a sweep pass and a sweep
-  race closed by the end flush. On seed 21 it saw 692 markers, 88 threshold
-  flushes, 29 crossings during a sweep pass, 28 sweep races and 16 of them
-  closed by the end flush, and the longest marker wait with ``acc_ready``
+  race closed by the end flush. On seed 21 (``make test-formal-sim-private``
+  on commit ``746bef6``) it saw 692 markers, 88 threshold flushes, 29
+  crossings during a sweep pass, 28 sweep races and 16 of them closed by the
+  end flush, and the longest marker wait with ``acc_ready``
   high was 11 cycles. In a copy of the lane with the threshold flush value
   dropped, ``assert_lane_accounts`` failed, and with the stage 5 flush left
   out of the forwarding ``assert_reads`` failed in simulation, and the lanes
@@ -744,7 +745,8 @@ when the count is not zero.
   job leans up, down or neither so that bins reach both limits, and a second
   harness with 48-bit bins and full-scale 26-bit weights on the same control
   inputs. The test fails unless more than ten reads return a clamped bin
-  (247 in the run with seed 21).
+  (247 in the run with seed 21, ``make test-formal-sim-bins`` on commit
+  ``746bef6``).
 * ``formal/csw_joint_sim_tb.sv`` runs 50,000 cycles of jobs of 0 to 60 beats
   on either path, with weights of one sign per job, bins drawn from a range
   that changes every 1,000 cycles so that some bins clamp, and a reset half
@@ -767,10 +769,11 @@ fail within the first 50 cycles, and a reference that is not cleared
 by a read made ``assert_read_value`` fail, so both checks are seen to bite in
 simulation.
 
-On seed 21 the joint test checked 664 drains, 124 of them with a clamped bin
-and 446 of private jobs, and saw 1,054 threshold flushes. A reference without
-the clamp made ``assert_sums`` fail on every clamped drain. The fetch test
-took 5,317 markers, 713 of them with a read error, and dropped 2,237 beats by
-walk and 48 by count. Before the fix above it counted 61 failures of the
-strict rule. The planted fetch bug made it fail within the
+On seed 21 (``make test-formal-sim-joint`` and ``test-formal-sim-fetch`` on
+commit ``746bef6``) the joint test checked 664 drains, 124 of them with a
+clamped bin and 446 of private jobs, and saw 1,054 threshold flushes. A
+reference without the clamp made ``assert_sums`` fail on every clamped
+drain. The fetch test took 5,317 markers, 713 of them with a read error, and
+dropped 2,237 beats by walk and 48 by count. Before the fix above it counted
+61 failures of the strict rule. The planted fetch bug made it fail within the
 first 10,000 cycles.
