@@ -281,8 +281,8 @@ The covergroups in ``csw_coverage`` count what the ports show:
 Merges, bank conflicts and flush races are internal to the design and cannot
 be observed at the ports. The flat frame and the one-bin private job force
 merges and a single hot bin, but their occurrence is not counted here. The
-simulator's coverage report is the record; the testbench does not read its
-own coverage.
+simulator's coverage report is the record, and the testbench does not read
+its own coverage.
 
 Running
 -------
