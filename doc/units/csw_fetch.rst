@@ -79,7 +79,7 @@ A pointer gives the next byte of the row in ``w0``. A group takes
 ``LANES`` pixels (``LANES`` bytes for 8-bit pixels, ``2 * LANES`` for
 16-bit containers) from the pointer on, reading on into ``w1`` when it runs
 past the end of ``w0``. The row's last group takes only the pixels left and
-leaves the rest of its beat unused; the next row starts at its own offset in
+leaves the rest of its beat unused. The next row starts at its own offset in
 its own first beat. Pixels are rotated out of the 2-beat window by the
 pointer and masked to the format width. ``grp_column`` is a multiple of
 ``LANES`` and ``grp_row`` counts rows from 0 in every job.
