@@ -155,8 +155,8 @@ backpressure, in both builds:
 * ``index-spectral-*``: every even N from 4 to 64 and random sizes, random
   pairs including (0, 0) and pairs that share a factor with M, with junk in
   the unused histogram fields;
-* ``index-throughput-*``: no gaps and no backpressure; checks one group a
-  cycle in histogram jobs and one every P cycles in spectral jobs;
+* ``index-throughput-*``: no gaps and no backpressure, with one group a
+  cycle checked in histogram jobs and one every P cycles in spectral jobs;
 * ``index-reset-*``: reset with two beats held by backpressure and a group
   pending, no valid or ready during reset, a job pushed in the first cycle
   after it, then random histogram jobs.
