@@ -64,7 +64,8 @@ private bins and the two side bins (8 for underflow, 9 for overflow). Each
 account is 3 bits wide and compared modulo 8. A single lost or doubled value
 is -4 to 3, so it always shows. Histogram counts are weights of 1, one case
 of the free weights. We first ran the harness at 4-bit values and 4-bit
-accounts, where the FIFO account and the ledger did not close (see below).
+accounts, where the induction steps of the FIFO account and the ledger did
+not finish within five minutes.
 
 Accounts
 ~~~~~~~~
