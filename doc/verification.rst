@@ -1,7 +1,7 @@
 Coswig-HIST verification
 ========================
 
-The block is verified at the top level by one SystemVerilog testbench that
+The block is tested at the top level by one SystemVerilog testbench that
 drives the register slave as firmware would, serves the two memory masters
 from a sparse memory model, and compares every result with a
 transaction-level reference model. The model and the tests are written from
