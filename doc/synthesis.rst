@@ -142,7 +142,7 @@ Layout
 ------
 
 The layout runs unit by unit, because both builds are far past 40,000 cells
-(the large build has about 234,000, csw_conflict alone about 84,000 of them).
+(the large build has about 237,000, csw_conflict alone about 84,000 of them).
 Each unit is synthesized alone with the parameters of its build, and the 30%
 port budgets of the SDC stand in for its neighbours. One config
 (``syn/layout/config.mk``) and the SDC above serve every unit. The flow times
