@@ -25,7 +25,7 @@ include $(wildcard dv/coverage/coverage.mk formal/formal.mk model/model.mk dv/gl
 
 all: lint test elab
 
-# Per-landing checks, as run by continuous integration
+# The checks that continuous integration runs
 ci: lint test elab coverage formal mutants
 
 # LINT
@@ -108,6 +108,8 @@ else
 	@status=0; \
 	for run in $(patsubst synth-%,%,$(SYNTH_RUNS)); do \
 	  echo "synth $$run"; \
+	  [ "$$(cat $(BUILD)/synth/units/$$run/status 2>/dev/null)" = 0 ] \
+	    || { echo "synthesis of $$run failed, see $(BUILD)/synth/units/$$run/synth.log"; status=1; continue; }; \
 	  syn/summary.sh $(BUILD)/synth/units/$$run || status=1; \
 	done; \
 	exit $$status
@@ -119,7 +121,8 @@ synth-%:
 	@mkdir -p $(BUILD)/synth/units/$*
 	@printf '+incdir+rtl/include\n-y rtl\n-y rtl/common\nrtl/%s.v\n' $(basename $*) \
 	  > $(BUILD)/synth/units/$*/files.f
-	@$(call synth_design,$(basename $*),$(BUILD)/synth/units/$*/files.f,$(SYNTH_SDC),$(BUILD)/synth/units/$*,$(call synth_values,$(basename $*),$(patsubst .%,%,$(suffix $*))))
+	@$(call synth_design,$(basename $*),$(BUILD)/synth/units/$*/files.f,$(SYNTH_SDC),$(BUILD)/synth/units/$*,$(call synth_values,$(basename $*),$(patsubst .%,%,$(suffix $*)))); \
+	status=$$?; echo $$status > $(BUILD)/synth/units/$*/status; exit $$status
 
 # LAYOUT (outside continuous integration)
 # Past 40,000 cells the layout runs unit by unit from one config and SDC. A run

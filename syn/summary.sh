@@ -11,9 +11,12 @@ wns=$(awk '$1 == "wns" {print $2; exit}' "$dir/wns.rpt")
 tns=$(awk '{print $NF; exit}' "$dir/tns.rpt")
 cells=$(awk '$3 == "cells" {print $1; exit}' "$dir/area.rpt")
 macros=$(awk '$3 ~ /^fakeregfile/ {sum += $1} END {print sum + 0}' "$dir/area.rpt")
-[ -n "$slack" ] || { echo "no worst slack in $dir/worst_slack.rpt"; exit 1; }
-[ -n "$wns" ] || { echo "no negative slack figure in $dir/wns.rpt"; exit 1; }
-[ -n "$cells" ] || { echo "no cell count in $dir/area.rpt"; exit 1; }
+# A run that timed nothing prints a word in place of a slack, which must not pass.
+number='^-?[0-9]+(\.[0-9]+)?$'
+[[ $slack =~ $number ]] || { echo "no worst slack in $dir/worst_slack.rpt (read '$slack')"; exit 1; }
+[[ $wns =~ $number ]] || { echo "no negative slack figure in $dir/wns.rpt (read '$wns')"; exit 1; }
+[[ $tns =~ $number ]] || { echo "no total negative slack in $dir/tns.rpt (read '$tns')"; exit 1; }
+[[ $cells =~ ^[0-9]+$ ]] || { echo "no cell count in $dir/area.rpt (read '$cells')"; exit 1; }
 echo "worst slack $slack ps, worst negative slack $wns ps, total negative slack $tns ps, cells $cells, macros $macros"
 "$(dirname "$0")/paths.sh" "$dir" 5 || exit 1
 if awk -v slack="$slack" 'BEGIN {exit !(slack < 0)}'; then
