@@ -35,7 +35,7 @@ equiv_check = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
 # a wall-clock budget of SECONDS in place of 900; a run out of budget exits 2
 equiv_check_within = env EQUIV_BUDGET_S=$(1) tools/equiv.sh $(2) $(3) $(4) $(5) $(6)
 
-# Tools the per-landing checks need
+# Tools the continuous integration checks need
 TOOL_COMMANDS := poppy gatesyn
 .PHONY: tool-check
 tool-check:
