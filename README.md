@@ -58,7 +58,7 @@ The specification is `doc/interface.rst`, and the register header is
 | `model/` | protocol models of the private bins and their flushes |
 | `mutants/` | deliberate test bugs: the table of one-line faults and the scripts that draw, run and prove them |
 | `syn/` | constraints, layout configuration and result summaries |
-| `scripts/` | generator of the twiddle table (`python3 scripts/gen_twiddle_rom.py`, needs mpmath) |
+| `scripts/` | generator of the twiddle table (`python3 scripts/gen_twiddle_rom.py rtl/csw_twiddle_rom.v`, needs mpmath) |
 | `tools/` | commands of the simulator, synthesis, router and equivalence checker; see `tools/README.rst` |
 
 ## Running
@@ -112,8 +112,8 @@ pixel beat accepted to the interrupt.
 | Completion latency, spectral N 64 with 8 pairs, 8-bit pixels, cycles | 380 | 400 | **453** | 400 |
 | Completion latency, direct histogram over every shared bin, cycles | 1,190 | 1,225 | 1,178 | 1,226 |
 
-The 400-cycle limit is the requirement's, for a job with every private entry
-dirty. A job that writes more output beats is bounded by the interface
+The 400-cycle limit of the interface specification (Performance) is for a
+job with every private entry dirty. A job that writes more output beats is bounded by the interface
 specification (Performance) at 80 cycles plus its output beats plus the
 write response latency, which the last row checks.
 
@@ -158,14 +158,15 @@ branches of `rtl/` over both builds (large 98.7% and 98.7%, small 98.5% and
 properties were hit.
 
 Mutants (`make mutants` on commit `5444cb6`): 27 of the 30 deliberate test bugs were caught
-by their tests, M13 was proved equivalent to the design, and M16 and M17 are
+by their tests, M13 was proved equivalent to the design by Yosys's SAT equivalence check of
+depth 5 (`mutants/prove.sh`), and M16 and M17 are
 waived with their reasons in `mutants/waivers.txt`.
 
 ## Release 1.0
 
 Release 1.0 is the first release of the block. The `VERSION` register reads
 `0x00010000` (major 1, minor 0). It contains every feature of the
-requirements in both builds: histograms on the private and direct paths with
+specification in both builds: histograms on the private and direct paths with
 tiles and side bins, spectral jobs with the combine step, two bin sets, the
 descriptor and completion queues, the interrupt, and every error case of the
 specification. No data corruption or hang is known. The items below are
@@ -188,9 +189,10 @@ in `make test` and are reported there, but do not fail it.
 
 - `top-small-measure-spectral`: the small build's full spectral job (N 64,
   8 pairs, 272 output words on the 64-bit bus) completes 453 cycles after its
-  last pixel beat, against the requirement's 400. Its 272 write beats and the
-  120-cycle write response alone take 392 cycles. It meets the specification's
-  bound for a job of that many beats (472). The large build takes 380.
+  last pixel beat, against the 400 cycles that the test holds it to. Its 272
+  write beats and the 120-cycle write response alone take 392 cycles. It
+  meets the specification's bound for a job of that many beats (472). The
+  large build takes 380.
 - `make pnr-csw_bins.large`: the full large csw_bins (64 register files)
   leaves 1,724 router violations at the register file pin edges (commits
   `f779fdb` and `9b7a6eb`), after two placement changes that brought it
@@ -224,6 +226,14 @@ in `make test` and are reported there, but do not fail it.
   `bank_ready` low with entries waiting, a marker waiting for room, a sweep
   pass dropped, a threshold at the end flush read, a threshold with a sweep
   flush) are hit only in the unit tests.
+- The small build's whole-design synthesis meets the clock by 16.3 ps
+  (`make synth`, commit `cd81442`), on the side-bin accumulate of csw_bins:
+  a 49-bit add and clamp in one cycle, which synthesis built there as a
+  ripple adder. The same path has 1,314.6 ps of slack when csw_bins is
+  synthesized alone, and layout runs unit by unit, so this whole-design
+  path is never timed after placement.
 - The completion bound of direct jobs holds for a job alone in the block
-  with no write backpressure. The longest direct job measured took 69 cycles
-  over its output beats and write latency, against the 80 allowed.
+  with no write backpressure. Its 80-cycle allowance has little margin: a
+  probe of 42 direct spectral jobs in the small build (a variant of
+  `measure-direct`, run once on commit `914bed9` and not in the suite) took
+  at most 69 cycles over the output beats and write latency.
