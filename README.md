@@ -229,9 +229,9 @@ in `make test` and are reported there, but do not fail it.
 - The small build's whole-design synthesis meets the clock by 16.3 ps
   (`make synth`, commit `cd81442`), on the side-bin accumulate of csw_bins:
   a 49-bit add and clamp in one cycle, which synthesis built there as a
-  ripple adder. The same path has 1,314.6 ps of slack when csw_bins is
-  synthesized alone, and layout runs unit by unit, so this whole-design
-  path is never timed after placement.
+  ripple adder. Synthesized alone, csw_bins has 1,314.6 ps of slack or
+  more on every path. Layout runs unit by unit, so the whole-design form of
+  this path is never timed after placement.
 - The completion bound of direct jobs holds for a job alone in the block
   with no write backpressure. Its 80-cycle allowance has little margin: a
   probe of 42 direct spectral jobs in the small build (a variant of
