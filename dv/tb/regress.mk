@@ -23,6 +23,7 @@ regress_runs := $(foreach seed,$(regress_seeds),$(foreach test,$(REGRESS_TESTS),
 regress_field = $(word $(2),$(subst ., ,$(1)))
 regress_name = top-$(call regress_field,$(1),1)-$(call regress_field,$(1),2)-seed$(call regress_field,$(1),3)
 regress_test = $(patsubst %-random-init,%,$(call regress_field,$(1),2))
+regress_known = grep -v '^\#' $(KNOWN_ISSUES) | awk '{print $$1}' | grep -qx top-$(1)-$(2)
 regress_init = $(if $(filter %-random-init,$(call regress_field,$(1),2)),\
   $(call sim_random_init,$(call regress_field,$(1),3),csw_hist_$(call regress_field,$(1),1)))
 
@@ -35,7 +36,13 @@ regress:
 	done
 	@echo "regress $(words $(regress_runs)) runs, $(JOBS) at once"
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix regress-run.,$(regress_runs))
-	@status=0; \
+	@$(MAKE) --no-print-directory regress-summary
+
+# The table and failures of the runs named by the same variables, from the
+# results already in REGRESS_DIR
+.PHONY: regress-summary
+regress-summary:
+	@status=0; seconds=0; \
 	printf '%-24s %-6s %5s %5s %5s %5s\n' test build runs pass fail known; \
 	for build in $(REGRESS_BUILDS); do \
 	  for test in $(REGRESS_TESTS); do \
@@ -44,7 +51,7 @@ regress:
 	      name=top-$$build-$$test-seed$$seed; \
 	      runs=$$((runs + 1)); \
 	      if grep -qs '^PASS' $(REGRESS_DIR)/$$name.result; then passed=$$((passed + 1)); \
-	      elif grep -v '^#' $(KNOWN_ISSUES) | awk '{print $$1}' | grep -qx top-$$build-$$test; then \
+	      elif [ -f $(REGRESS_DIR)/$$name.result ] && $(call regress_known,$$build,$$test); then \
 	        known=$$((known + 1)); \
 	      else failed=$$((failed + 1)); fi; \
 	    done; \
@@ -54,18 +61,19 @@ regress:
 	for run in $(regress_runs); do \
 	  build=$${run%%.*}; rest=$${run#*.}; test=$${rest%.*}; seed=$${rest##*.}; \
 	  name=top-$$build-$$test-seed$$seed; \
+	  [ -f $(REGRESS_DIR)/$$name.seconds ] && seconds=$$((seconds + $$(cat $(REGRESS_DIR)/$$name.seconds))); \
 	  grep -qs '^PASS' $(REGRESS_DIR)/$$name.result && continue; \
-	  if grep -v '^#' $(KNOWN_ISSUES) | awk '{print $$1}' | grep -qx top-$$build-$$test; then \
+	  if [ -f $(REGRESS_DIR)/$$name.result ] && $(call regress_known,$$build,$$test); then \
 	    verdict="KNOWN ISSUE"; \
 	  else verdict=FAILED; status=1; fi; \
 	  cause=$$(grep -m 1 '^CSW_ERROR' $(REGRESS_DIR)/$$name.log 2>/dev/null); \
 	  [ -n "$$cause" ] || cause=$$(grep -m 1 -i -E 'error|fatal|assert' $(REGRESS_DIR)/$$name.log 2>/dev/null); \
 	  [ -n "$$cause" ] || cause=$$(sed -n 2p $(REGRESS_DIR)/$$name.result 2>/dev/null); \
+	  [ -f $(REGRESS_DIR)/$$name.result ] || cause="did not run"; \
 	  [ -n "$$cause" ] || cause="no result line"; \
 	  printf '%s %s %s seed %s: %s\n' "$$verdict" $$test $$build $$seed "$$cause"; \
 	done; \
-	total=$$(cat $(REGRESS_DIR)/*.seconds 2>/dev/null | awk '{sum += $$1} END {print int(sum / 60)}'); \
-	echo "$(words $(regress_runs)) runs, $$total minutes of simulation in $(REGRESS_DIR)"; \
+	echo "$(words $(regress_runs)) runs, $$((seconds / 60)) minutes of simulation, logs in $(REGRESS_DIR)"; \
 	[ $$status -eq 0 ] && echo "regress passed" || echo "regress failed"; \
 	exit $$status
 
