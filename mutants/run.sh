@@ -6,10 +6,10 @@
 # usage: mutants/run.sh [ID...]   (default: every row whose unit is listed in mutants/enabled.txt)
 set -uo pipefail
 cd "$(dirname "$0")/.."
-root=$(pwd)
 table=mutants/table.tsv
 work=${BUILD:-build}/mutants
 mkdir -p "$work"
+work=$(cd "$work" && pwd)
 results="$work/results.tsv"
 : >"$results"
 
@@ -21,6 +21,7 @@ enabled() {
 }
 
 ids=("$@")
+found=()
 killed=0
 survived=0
 broken=0
@@ -31,6 +32,10 @@ while IFS=$'\t' read -r id file _ _ _ _ test; do
   else
     enabled "$file" || continue
   fi
+  found+=("$id")
+
+  # Results of an earlier run would pass for this one's.
+  rm -rf "$work/$id.logs" "$work/$id.out" "$work/$id.elab" "$work/$id.eqy"
   copy="$work/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -41,14 +46,14 @@ while IFS=$'\t' read -r id file _ _ _ _ test; do
     rm -rf "$copy"
     continue
   fi
-  if ! (cd "$copy" && make --no-print-directory elab >"$root/$work/$id.elab" 2>&1); then
+  if ! (cd "$copy" && make --no-print-directory elab >"$work/$id.elab" 2>&1); then
     echo "NOBUILD $id: the design read refuses it, see $work/$id.elab; take the row out of the table"
     printf '%s\tnobuild\n' "$id" >>"$results"
     broken=$((broken + 1))
     rm -rf "$copy"
     continue
   fi
-  (cd "$copy" && timeout 900 make --no-print-directory "test-$test" LOG_DIR="$root/$work/$id.logs" >"$root/$work/$id.out" 2>&1)
+  (cd "$copy" && timeout 900 make --no-print-directory "test-$test" LOG_DIR="$work/$id.logs" >"$work/$id.out" 2>&1)
   log="$work/$id.logs/$test.log"
   result=$(cat "$work/$id.logs/$test.result" 2>/dev/null)
   ran=0
@@ -59,7 +64,7 @@ while IFS=$'\t' read -r id file _ _ _ _ test; do
     killed=$((killed + 1))
   elif [ $ran -eq 1 ] && [[ "$result" == PASS* ]]; then
     module=$(grep -P "^$id\t" mutants/equivalent.txt 2>/dev/null | cut -f2)
-    if [ -n "$module" ] && mutants/prove.sh "$id" "$module" "$root/$work/$id.eqy"; then
+    if [ -n "$module" ] && mutants/prove.sh "$id" "$module" "$work/$id.eqy"; then
       echo "EQUIVALENT $id (proved by eqy)"
       printf '%s\tequivalent\n' "$id" >>"$results"
     elif grep -q -E "^$id\b" mutants/waivers.txt 2>/dev/null; then
@@ -77,5 +82,9 @@ while IFS=$'\t' read -r id file _ _ _ _ test; do
   fi
   rm -rf "$copy"
 done <"$table"
+for id in "${ids[@]}"; do
+  [[ " ${found[*]} " == *" $id "* ]] || { echo "ERROR $id: no such row in $table"; broken=$((broken + 1)); }
+done
+[ ${#found[@]} -gt 0 ] || { echo "ERROR no mutant selected"; broken=$((broken + 1)); }
 echo "mutants: $killed killed, $survived survived, $broken not run"
 [ $survived -eq 0 ] && [ $broken -eq 0 ]
