@@ -100,6 +100,7 @@ for build in large small both; do
     fi
     read -r hit total percent <<<"$figure"
     echo "  $kind $hit/$total, $percent%"
+    [ "$total" -gt 0 ] || failures+=("$build: no $kind counted")
     [ $((hit * 100)) -ge $((total * limit)) ] || failures+=("$build: $kind $percent%, below $limit%")
   done
 done
@@ -111,13 +112,19 @@ verilator_coverage --annotate "$report/annotated" --annotate-min 1 "$report/both
 if [ -f "$report/both.dat" ]; then
   for type in covergroup user; do
     verilator_coverage --filter-type $type --write "$report/cover-$type.dat" \
-      "$report/large-instances.dat" "$report/small-instances.dat"
+      "$report/large-instances.dat" "$report/small-instances.dat" ||
+      failures+=("no $type points")
   done
   verilator_coverage --write "$report/cover.dat" "$report/cover-covergroup.dat" "$report/cover-user.dat" &&
     verilator_coverage --report summary,hier --levels 1 "$report/cover.dat" \
       >"$report/cover_points.txt" 2>&1 ||
     failures+=("no cover point report")
-  grep -E '^ +(covergroup|user) +:' "$report/cover_points.txt" | head -n 2 | sed 's/^ */cover points, /'
+  cover_figures=$(sed -n '/^Coverage Summary/,/^Hierarchy/p' "$report/cover_points.txt" 2>/dev/null |
+    grep -E '^ +(covergroup|user) +:')
+  for type in covergroup user; do
+    grep -q -E "^ +$type +:" <<<"$cover_figures" || failures+=("no $type figure in the cover point report")
+  done
+  [ -z "$cover_figures" ] || sed 's/^ */cover points, /' <<<"$cover_figures"
 fi
 
 echo "details in $report"
