@@ -717,6 +717,8 @@ module csw_out #(
   assign retire_write_error = retire_write_error_reg;
   assign retire_overflow    = retire_overflow_reg;
 
+  // The tag pipeline stands in for the read valid, and the beat FIFO's ready and the combine's
+  // busy flag are only watched by the bound checker. The other bits never size a beat.
   // verilator lint_off UNUSED
   wire unused_out = |{rd_data_valid, group_last_word[0], beat_push_ready, combine_busy, job_width[`CSW_DIM_WIDTH-1:HALF_WIDTH+1],
                       job_width[0]};

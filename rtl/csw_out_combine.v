@@ -477,6 +477,7 @@ module csw_out_combine #(
 
   assign busy = |stage_valid_reg;
 
+  // Rounding drops the low bits of the products.
   // verilator lint_off UNUSED
   wire unused_combine = |{real_first_low[ROUND_SHIFT-1:0], imag_first_low[ROUND_SHIFT-1:0],
                           real_second_low[ROUND_SHIFT-1:0], imag_second_low[ROUND_SHIFT-1:0]};

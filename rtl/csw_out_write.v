@@ -260,6 +260,8 @@ module csw_out_write #(
       .count(done_level)
   );
 
+  // Every write uses ID 0, and a response always follows a burst already sent, so the
+  // response FIFO's valid and the FIFO levels are not needed.
   // verilator lint_off UNUSED
   wire unused_write = |{m_axi_bid, response_valid, job_level, burst_level, response_level, done_level};
   // verilator lint_on UNUSED
