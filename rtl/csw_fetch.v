@@ -54,7 +54,7 @@ module csw_fetch #(
   localparam BOUNDARY_BEATS = `CSW_BURST_BOUNDARY / BUS_BYTES;
   localparam BOUNDARY_WIDTH = $clog2(BOUNDARY_BEATS);
   localparam BURST_WIDTH = BOUNDARY_WIDTH + 1;  // holds 1 to BOUNDARY_BEATS
-  localparam ROW_BYTES_WIDTH = `CSW_DIM_WIDTH + 1;
+  localparam ROW_BYTES_WIDTH = `CSW_DIM_WIDTH + 2;  // beat offset plus 2 * WIDTH - 1
   localparam ROW_BEATS_WIDTH = ROW_BYTES_WIDTH;
   localparam OUTSTANDING_WIDTH = $clog2(`CSW_MAX_READ_BURSTS + 1);
   localparam SEQ_WIDTH = 2;  // jobs in flight between the two walkers stay below 4
@@ -152,11 +152,11 @@ module csw_fetch #(
 
   // Last byte of a row, relative to its first
   wire [  ROW_BYTES_WIDTH-1:0] ar_context_row_bytes_m1 =
-      ((ar_context_format == `CSW_FORMAT_8) ? {1'b0, ar_context_width} :
-                                              {ar_context_width, 1'b0}) - 1'b1;
+      ((ar_context_format == `CSW_FORMAT_8) ? {2'b00, ar_context_width} :
+                                              {1'b0, ar_context_width, 1'b0}) - 1'b1;
   wire [  ROW_BYTES_WIDTH-1:0] r_context_row_bytes_m1 =
-      ((r_context_format == `CSW_FORMAT_8) ? {1'b0, r_context_width} :
-                                             {r_context_width, 1'b0}) - 1'b1;
+      ((r_context_format == `CSW_FORMAT_8) ? {2'b00, r_context_width} :
+                                             {1'b0, r_context_width, 1'b0}) - 1'b1;
 
   // SHARED STATE
   reg [OUTSTANDING_WIDTH-1:0] outstanding_reg;  // bursts loaded and not yet ended
