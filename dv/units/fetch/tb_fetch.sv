@@ -4,7 +4,8 @@
 module tb;
   parameter int LANES = 16;
   parameter int AXI_DATA_WIDTH = 256;
-  parameter int MODE = 0;  // 0 random jobs, 1 throughput, 2 read errors, 3 held groups, 4 reset
+  parameter int MODE = 0;  // 0 random jobs, 1 throughput, 2 read errors, 3 held groups, 4 reset,
+                           // 5 wide rows
   parameter int JOBS = 80;
   parameter int WATCHDOG_CYCLES = 2000000;
 
@@ -339,6 +340,49 @@ module tb;
     build_groups(j);
   endtask
 
+  // Rows of up to 65,535 pixels, whose last byte can lie 2^17 bytes or more past
+  // the start of the row's first beat.
+  task automatic make_wide_jobs();
+    int widths[3], formats[2], offsets[2];
+    int pb, first_wrap, total;
+    first_wrap = (131074 - (BUS_BYTES - 2)) / 2;
+    widths = '{65535, first_wrap, first_wrap - 1};
+    formats = '{3, 0};
+    job_count = 0;
+    foreach (formats[f]) begin
+      pb = pixel_bytes(2'(formats[f]));
+      offsets = '{0, BUS_BYTES - pb};
+      foreach (widths[w]) begin
+        foreach (offsets[o]) begin
+          jobs[job_count].empty = 1'b0;
+          jobs[job_count].format = 2'(formats[f]);
+          jobs[job_count].width = widths[w];
+          jobs[job_count].height = 2;
+          jobs[job_count].base = {2'b00, 6'($urandom), 32'($urandom)} & ~40'(BUS_BYTES - 1);
+          jobs[job_count].base = jobs[job_count].base | 40'(offsets[o]);
+          jobs[job_count].stride = 24'(widths[w] * pb);
+          jobs[job_count].error_beat = -1;
+          job_count++;
+        end
+      end
+    end
+
+    // 16-bit row four bytes into its beat, rows 2^17 bytes apart
+    jobs[job_count].empty = 1'b0;
+    jobs[job_count].format = 2'd3;
+    jobs[job_count].width = 65535;
+    jobs[job_count].height = 2;
+    jobs[job_count].base = 40'h12_3456_0004;
+    jobs[job_count].stride = 24'h02_0000;
+    jobs[job_count].error_beat = -1;
+    job_count++;
+
+    for (int j = 0; j < job_count; j++) begin
+      build_bursts(j, total);
+      build_groups(j);
+    end
+  endtask
+
   // RESET IN MID-TRAFFIC
   int reset_job = JOBS / 2;
   bit reset_request = 1'b0;
@@ -389,6 +433,8 @@ module tb;
       expected_groups.delete();
       build_bursts(0, total_unused);
       build_groups(0);
+    end else if (MODE == 5) begin
+      make_wide_jobs();
     end else if (MODE == 1) begin
       arready_percent = 100;
       rvalid_percent = 100;

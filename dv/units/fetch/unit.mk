@@ -1,4 +1,4 @@
-# Fetch unit tests on both builds: random ROIs under backpressure, read errors, reset in mid-traffic, the group rate and the groups held.
+# Fetch unit tests on both builds: random ROIs under backpressure, read errors, reset in mid-traffic, rows of up to 65,535 pixels, the group rate and the groups held.
 
 FETCH_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_fetch_align.v rtl/csw_fetch.v \
   dv/checkers/csw_fetch_checker.sv dv/checkers/csw_fetch_bind.sv dv/units/fetch/tb_fetch.sv
@@ -9,6 +9,7 @@ FETCH_MODE_throughput := -GMODE=1
 FETCH_MODE_error := -GMODE=2 -GJOBS=60
 FETCH_MODE_held := -GMODE=3
 FETCH_MODE_reset := -GMODE=4 -GJOBS=60
+FETCH_MODE_wide := -GMODE=5
 FETCH_SEED_random-large := 21
 FETCH_SEED_random-small := 22
 FETCH_SEED_throughput-large := 23
@@ -19,8 +20,10 @@ FETCH_SEED_held-large := 27
 FETCH_SEED_held-small := 28
 FETCH_SEED_reset-large := 29
 FETCH_SEED_reset-small := 30
+FETCH_SEED_wide-large := 31
+FETCH_SEED_wide-small := 32
 
-FETCH_TESTS := $(foreach mode,random error throughput held reset,$(foreach build,large small,fetch-$(mode)-$(build)))
+FETCH_TESTS := $(foreach mode,random error throughput held reset wide,$(foreach build,large small,fetch-$(mode)-$(build)))
 TESTS += $(FETCH_TESTS)
 
 $(addprefix test-,$(FETCH_TESTS)): test-fetch-%:
