@@ -68,7 +68,14 @@ while read -r file line type object build reason; do
   for target in large small; do
     [ "$build" = both ] || [ "$build" = "$target" ] || continue
     [ -f "$report/$target.dat" ] || continue
-    matched=$((matched + $(grep -a -c -P "$pattern" "$report/$target.dat")))
+    # A pattern that grep refuses must be caught here, since a failed arithmetic
+    # expansion would silently end the whole loop.
+    count=$(grep -a -c -P "$pattern" "$report/$target.dat")
+    if ! [[ $count =~ ^[0-9]+$ ]]; then
+      failures+=("$where: grep refused the pattern of this exclusion")
+      continue
+    fi
+    matched=$((matched + count))
     hits=$(grep -a -P "$pattern" "$report/$target.dat" | awk '{sum += $NF} END {print sum + 0}')
     [ "$hits" -eq 0 ] || failures+=("$where: excluded point was hit $hits times in the $target build")
     grep -a -v -P "$pattern" "$report/$target.dat" >"$report/$target.tmp"
