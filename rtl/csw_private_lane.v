@@ -35,6 +35,7 @@ module csw_private_lane #(
   localparam WORDS = PRIV_BINS / 2;
   localparam RAM_WIDTH = 2 * VALUE_WIDTH;
   localparam THRESHOLD_BIT = PRIV_THRESHOLD_LOG2;
+  localparam [VALUE_WIDTH-1:0] NEGATIVE_LIMIT = {VALUE_WIDTH{1'b1}} << THRESHOLD_BIT;  // -2^T
 
   // STAGE REGISTERS
   reg                         pixel1_reg;
@@ -153,14 +154,15 @@ module csw_private_lane #(
   wire [VALUE_WIDTH-1:0] current = half2_reg ? current_high : current_low;
 
   // ADD AND THRESHOLD
-  // A stored value and a weight both lie in [-2^T, 2^T) for T = PRIV_THRESHOLD_LOG2,
-  // so the sum needs only T + 2 bits, and its top bit and bit T differ exactly
-  // when it has left that range. This holds for T <= PRIV_WIDTH - 2 and
-  // WEIGHT_WIDTH <= T + 1 (24, 22 and 17 at the defaults).
+  // A stored value lies in (-2^T, 2^T) for T = PRIV_THRESHOLD_LOG2 and a weight
+  // in [-2^T, 2^T), so the sum needs only T + 2 bits. It has reached 2^T in
+  // magnitude when its top bit and bit T differ, or when it is exactly -2^T.
+  // This holds for T <= PRIV_WIDTH - 2 and WEIGHT_WIDTH <= T + 1 (24, 22 and 17
+  // at the defaults).
   wire [VALUE_WIDTH-1:0] sum = current + {
     {(VALUE_WIDTH - WEIGHT_WIDTH) {weight2_reg[WEIGHT_WIDTH-1]}}, weight2_reg
   };
-  wire crossed = sum[VALUE_WIDTH-1] ^ sum[THRESHOLD_BIT];
+  wire crossed = (sum[VALUE_WIDTH-1] ^ sum[THRESHOLD_BIT]) || (sum == NEGATIVE_LIMIT);
 
   // CONTROL
   always @(posedge clk) begin
