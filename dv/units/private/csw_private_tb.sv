@@ -12,6 +12,7 @@ module tb;
   localparam WEIGHT_WIDTH = `CSW_WEIGHT_WIDTH;
   localparam WORDS = PRIV_BINS / 2;
   localparam MAX_WEIGHT = 65535;
+  localparam longint THRESHOLD = longint'(1) << `CSW_PRIV_THRESHOLD_LOG2;
   localparam WATCHDOG_CYCLES = 2000000;
 
   // CLOCK AND RESET
@@ -83,16 +84,22 @@ module tb;
   endclass
 
   // REFERENCE MODEL: expected sums per job
+  // A direct job and a private job with the sweep off are also predicted beat
+  // for beat. Such a private job starts with every private bin at 0, because
+  // the end flush of the job before it emptied every word it had touched.
   class job_t;
     bit private_path;
     int sweep_period;
     bit read_error;
     longint bin_sum[int];
     longint side_sum[2];
-    beat_t direct_beats[$];
+    bit beat_exact;
+    beat_t expected_beats[$];
+    longint lane_value[int];  // private bin of a lane, keyed lane * PRIV_BINS + bin
   endclass
 
   job_t expected_jobs[$];
+  int threshold_flushes_at[longint];  // predicted threshold flushes by value
   job_t driven_jobs[$];
   int errors = 0;
   int jobs_checked = 0;
@@ -194,12 +201,14 @@ module tb;
         else job.bin_sum[b.bin[lane]] = b.weight[lane];
       end
     end
-    if (!job.private_path && b.lane_valid != 0) job.direct_beats.push_back(b);
+    if (!job.private_path && b.lane_valid != 0) job.expected_beats.push_back(b);
+    else if (job.private_path && job.beat_exact) model_pixel(job, b);
     drive_beat(b);
   endtask
 
   task automatic send_marker(input job_t job);
     beat_t b = new();
+    if (job.private_path && job.beat_exact) model_end_flush(job);
     b.marker = 1'b1;
     b.read_error = job.read_error;
     drive_beat(b);
@@ -214,6 +223,63 @@ module tb;
       b.weight[lane] = 0;
     end
     return b;
+  endfunction
+
+  // PRIVATE BIN MODEL
+  // A lane flushes its bin when the new value reaches THRESHOLD in magnitude,
+  // and the beat carries the side lanes and one lane per flush.
+  function automatic void model_pixel(input job_t job, input beat_t b);
+    beat_t out = new_beat();
+    int lane;
+    int key;
+    longint value;
+    for (lane = 0; lane < LANES; lane++) begin
+      out.bin[lane] = b.bin[lane];
+      if (!b.lane_valid[lane]) continue;
+      if (b.side[lane] != 2'b00) begin
+        out.lane_valid[lane] = 1'b1;
+        out.side[lane] = b.side[lane];
+        out.weight[lane] = b.weight[lane];
+        continue;
+      end
+      key = lane * PRIV_BINS + b.bin[lane];
+      value = (job.lane_value.exists(key) ? job.lane_value[key] : 0) + b.weight[lane];
+      if (value >= THRESHOLD || value <= -THRESHOLD) begin
+        out.lane_valid[lane] = 1'b1;
+        out.weight[lane] = value;
+        value = 0;
+        if (threshold_flushes_at.exists(out.weight[lane])) threshold_flushes_at[out.weight[lane]]++;
+        else threshold_flushes_at[out.weight[lane]] = 1;
+      end
+      job.lane_value[key] = value;
+    end
+    if (out.lane_valid != 0) job.expected_beats.push_back(out);
+  endfunction
+
+  // The end flush takes the words in order and sends both bins of a word,
+  // summed over the lanes, on lanes 0 and 1, dropping a zero sum.
+  function automatic void model_end_flush(input job_t job);
+    beat_t out;
+    int word;
+    int half;
+    int lane;
+    int key;
+    longint sum;
+    for (word = 0; word < WORDS; word++) begin
+      out = new_beat();
+      for (half = 0; half < 2; half++) begin
+        sum = 0;
+        for (lane = 0; lane < LANES; lane++) begin
+          key = lane * PRIV_BINS + 2 * word + half;
+          if (job.lane_value.exists(key)) sum += job.lane_value[key];
+        end
+        out.bin[half] = 2 * word + half;
+        out.weight[half] = sum;
+        out.lane_valid[half] = (sum != 0);
+      end
+      if (out.lane_valid != 0) job.expected_beats.push_back(out);
+    end
+    job.lane_value.delete();
   endfunction
 
   // All lanes on one bin with one weight.
@@ -255,13 +321,14 @@ module tb;
     job.read_error   = 1'b0;
     job.side_sum[0]  = 0;
     job.side_sum[1]  = 0;
+    job.beat_exact   = !private_path || sweep_period == 0;
     return job;
   endfunction
 
   // MONITOR AND SCOREBOARD
   longint seen_bin[int];
   longint seen_side[2];
-  int direct_index = 0;
+  int beat_index = 0;
   longint marker_out_cycle = 0;
   longint beats_out = 0;
 
@@ -318,13 +385,14 @@ module tb;
     end
     if (seen_side[0] != job.side_sum[0]) fail("underflow sum mismatch");
     if (seen_side[1] != job.side_sum[1]) fail("overflow sum mismatch");
-    if (!job.private_path && direct_index != job.direct_beats.size()) begin
-      fail("direct job lost beats");
+    if (job.beat_exact && beat_index != job.expected_beats.size()) begin
+      fail($sformatf("job %0d: %0d beats out, %0d expected", jobs_checked, beat_index,
+                     job.expected_beats.size()));
     end
     seen_bin.delete();
     seen_side[0] = 0;
     seen_side[1] = 0;
-    direct_index = 0;
+    beat_index = 0;
     jobs_checked++;
   endtask
 
@@ -345,23 +413,29 @@ module tb;
           marker_out_cycle = cycle;
         end else begin
           if (job.private_path && race_word >= 0) watch_race();
-          if (!job.private_path) begin
+          if (job.beat_exact) begin
             beat_t b;
-            if (direct_index >= job.direct_beats.size()) begin
-              fail("direct job beat not sent");
+            if (beat_index >= job.expected_beats.size()) begin
+              fail($sformatf("job %0d: beat %0d not expected", jobs_checked, beat_index));
             end else begin
-              b = job.direct_beats[direct_index];
-              direct_index++;
-              if (acc_lane_valid != b.lane_valid) fail("direct beat lanes differ");
+              b = job.expected_beats[beat_index];
+              if (acc_lane_valid != b.lane_valid) begin
+                fail($sformatf("job %0d beat %0d: lanes %0h, expected %0h", jobs_checked,
+                               beat_index, acc_lane_valid, b.lane_valid));
+              end
               for (lane = 0; lane < LANES; lane++) begin
                 if (b.lane_valid[lane] && (acc_side[2*lane+:2] != b.side[lane] ||
                     (b.side[lane] == 0 && acc_bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH] != b.bin[lane]) ||
                     lane_weight(
                         lane
                     ) != b.weight[lane])) begin
-                  fail($sformatf("direct beat lane %0d differs", lane));
+                  fail($sformatf("job %0d beat %0d lane %0d: bin %0d weight %0d, expected bin %0d weight %0d",
+                                 jobs_checked, beat_index, lane,
+                                 acc_bin[lane*BIN_INDEX_WIDTH+:BIN_INDEX_WIDTH], lane_weight(lane),
+                                 b.bin[lane], b.weight[lane]));
                 end
               end
+              beat_index++;
             end
           end
           for (lane = 0; lane < LANES; lane++) begin

@@ -68,6 +68,64 @@ task automatic test_flush_race();
   end
 endtask
 
+// Each lane brings one bin to 2^T, 2^T - 1, -2^T or 1 - 2^T with a last step
+// of 1 or of the largest weight, then takes the same step once more. The
+// lanes take the four values in turn over four bins. The model flushes at
+// exactly 2^T and -2^T and keeps the values one short of them.
+task automatic test_threshold();
+  job_t job;
+  beat_t b;
+  longint targets[4];
+  longint step[LANES];
+  longint remaining[LANES];
+  longint weight;
+  int bin;
+  bit pending;
+  targets = '{THRESHOLD, THRESHOLD - 1, -THRESHOLD, 1 - THRESHOLD};
+  job = new_job(1'b1, 0);
+  push_job(job);
+  for (int large_step = 0; large_step < 2; large_step++) begin
+    for (int rotation = 0; rotation < 4; rotation++) begin
+      bin = 2 * (4 * large_step + rotation) + 1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        step[lane] = large_step ? MAX_WEIGHT : 1;
+        if (targets[(lane+rotation)%4] < 0) step[lane] = -step[lane];
+        remaining[lane] = targets[(lane+rotation)%4] - step[lane];
+      end
+
+      // charge to one step short
+      do begin
+        b = hot_beat(bin, 0);
+        pending = 1'b0;
+        for (int lane = 0; lane < LANES; lane++) begin
+          weight = remaining[lane];
+          if (weight > MAX_WEIGHT) weight = MAX_WEIGHT;
+          if (weight < -MAX_WEIGHT) weight = -MAX_WEIGHT;
+          b.weight[lane] = weight;
+          remaining[lane] -= weight;
+          if (remaining[lane] != 0) pending = 1'b1;
+        end
+        send(job, b);
+      end while (pending);
+
+      // land on the value, then step past it
+      repeat (2) begin
+        b = hot_beat(bin, 0);
+        for (int lane = 0; lane < LANES; lane++) b.weight[lane] = step[lane];
+        send(job, b);
+      end
+    end
+  end
+  send_marker(job);
+  wait_drained();
+  $display("threshold flushes predicted at 2^T: %0d, at -2^T: %0d",
+           threshold_flushes_at.exists(THRESHOLD) ? threshold_flushes_at[THRESHOLD] : 0,
+           threshold_flushes_at.exists(-THRESHOLD) ? threshold_flushes_at[-THRESHOLD] : 0);
+  if (!threshold_flushes_at.exists(THRESHOLD) || !threshold_flushes_at.exists(-THRESHOLD)) begin
+    fail("the model predicted no flush at exactly 2^T or -2^T");
+  end
+endtask
+
 // A hot bin that keeps crossing its threshold, with the sweep off and while
 // short sweeps run over many dirty words.
 task automatic test_hot_sweep();
@@ -292,7 +350,7 @@ task automatic test_reset();
   seen_bin.delete();
   seen_side[0] = 0;
   seen_side[1] = 0;
-  direct_index = 0;
+  beat_index = 0;
   idle(2);
   stop_traffic = 1'b0;
   rst_n = 1'b1;
@@ -327,12 +385,11 @@ task automatic precharge_race(input job_t job, input bit downward);
   repeat (64) send(job, hot_beat(2 * RACE_WORD, downward ? -MAX_WEIGHT : MAX_WEIGHT));
 endtask
 
-// Weights of 65 or more cross from the precharge in either direction, because
-// -2^22 itself still fits.
+// Weights of 64 or more cross from the precharge in either direction.
 function automatic beat_t crossing_beat(input bit downward);
   beat_t b = hot_beat(2 * RACE_WORD, 0);
   for (int lane = 0; lane < LANES; lane++) begin
-    b.weight[lane] = $urandom_range(MAX_WEIGHT, 65);
+    b.weight[lane] = $urandom_range(MAX_WEIGHT, 64);
     if (downward) b.weight[lane] = -b.weight[lane];
   end
   return b;
@@ -444,6 +501,7 @@ task automatic run_test(input string name);
   case (name)
     "spacing": test_spacing();
     "flush-race": test_flush_race();
+    "threshold": test_threshold();
     "hot-sweep": test_hot_sweep();
     "pipeline-full": test_pipeline_full();
     "back-to-back": test_back_to_back();

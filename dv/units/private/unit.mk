@@ -10,7 +10,7 @@ PRIVATE_LARGE := -GLANES=16 -GSHARED_BINS=4096 -GPRIV_BINS=256
 PRIVATE_SMALL := -GLANES=4 -GSHARED_BINS=1024 -GPRIV_BINS=64
 PRIVATE_CASES := spacing flush-race hot-sweep pipeline-full back-to-back random throughput \
   completion reset model-flush-then-sibling model-next-job-after-flush \
-  sweep-race end-race
+  sweep-race end-race threshold
 PRIVATE_SEED := 7
 
 PRIVATE_TESTS := $(foreach case,$(PRIVATE_CASES),private-$(case)-large private-$(case)-small)
