@@ -14,6 +14,7 @@ for tool in verilator_coverage lcov; do
   command -v $tool >/dev/null || { echo "missing tool: $tool"; exit 1; }
 done
 [ -f "$exclusions" ] || { echo "missing exclusion list $exclusions"; exit 1; }
+[[ $limit =~ ^[0-9]+$ ]] || { echo "limit $limit is not a whole percentage"; exit 1; }
 lcov_options=(--quiet --rc branch_coverage=1)
 
 # PASSING TESTS
