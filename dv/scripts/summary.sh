@@ -24,6 +24,10 @@ for name in "$@"; do
       echo "KNOWN ISSUE PASSES $name, take it off $known"
       known_passed=$((known_passed + 1))
     fi
+  elif [ $listed -eq 1 ] && ! grep -q '^CSW_TEST_RESULT FAIL' "$result_dir/$name.log" 2>/dev/null; then
+    # A known issue is excused only for the testbench's own verdict, not for a crash or a build error.
+    echo "FAILED $name (known issue, but no result line from the testbench)"
+    failed=$((failed + 1))
   elif [ $listed -eq 1 ]; then
     echo "KNOWN ISSUE $name"
     known_failed=$((known_failed + 1))
