@@ -75,10 +75,12 @@ module csw_fetch #(
   localparam [2:0] R_DRAIN_WALK = 3'd4;
   localparam [2:0] R_DRAIN_COUNT = 3'd5;
 
+  // Token kinds, which must match csw_fetch_align
   localparam [1:0] KIND_DATA = 2'd0;
   localparam [1:0] KIND_ERROR = 2'd1;
   localparam [1:0] KIND_EMPTY = 2'd2;
 
+  localparam [1:0] BURST_INCR = 2'b01;
   localparam [1:0] RESP_OKAY = 2'b00;
 
   // CONTEXT FIFOS
@@ -132,7 +134,7 @@ module csw_fetch #(
       .count(r_context_count)
   );
 
-  // Context fields
+  // CONTEXT FIELDS
   wire ar_context_empty = ar_context[AR_CONTEXT_WIDTH-1];
   wire [`CSW_FORMAT_WIDTH-1:0] ar_context_format =
       ar_context[AR_CONTEXT_WIDTH-2-:`CSW_FORMAT_WIDTH];
@@ -310,7 +312,7 @@ module csw_fetch #(
   assign m_axi_araddr  = araddr_reg;
   assign m_axi_arlen   = arlen_reg;
   assign m_axi_arsize  = OFFSET_WIDTH[2:0];
-  assign m_axi_arburst = 2'b01;
+  assign m_axi_arburst = BURST_INCR;
   assign m_axi_arlock  = 1'b0;
   assign m_axi_arcache = `CSW_AXI_CACHE;
   assign m_axi_arprot  = 3'b000;
@@ -329,8 +331,8 @@ module csw_fetch #(
 
   // R WALKER
   reg [2:0] r_state_next;
-  reg [1:0] r_format_reg;
-  reg [1:0] r_format_next;
+  reg [`CSW_FORMAT_WIDTH-1:0] r_format_reg;
+  reg [`CSW_FORMAT_WIDTH-1:0] r_format_next;
   reg [`CSW_DIM_WIDTH-1:0] r_width_reg;
   reg [`CSW_DIM_WIDTH-1:0] r_width_next;
   reg [`CSW_DIM_WIDTH-1:0] r_rows_left_reg;
@@ -497,7 +499,7 @@ module csw_fetch #(
       .grp_column(grp_column)
   );
 
-  // The read ID is not used, because every read carries ID 0.
+  // Unused read ID (every read uses ID 0), FIFO counts and row end offsets
   wire unused_inputs = &{
     1'b0,
     m_axi_rid,

@@ -35,9 +35,14 @@ module csw_fetch_align #(
   localparam POSITION_WIDTH = OFFSET_WIDTH + 1;  // holds 0 to 2 * BUS_BYTES - 1
   localparam LANE_COUNT_WIDTH = $clog2(LANES + 1);
 
+  // Token kinds, which must match csw_fetch
   localparam [1:0] KIND_DATA = 2'd0;
   localparam [1:0] KIND_ERROR = 2'd1;
   localparam [1:0] KIND_EMPTY = 2'd2;
+
+  localparam [`CSW_PIXEL_WIDTH-1:0] PIXEL_MASK_10 = 16'h03ff;
+  localparam [`CSW_PIXEL_WIDTH-1:0] PIXEL_MASK_12 = 16'h0fff;
+  localparam [`CSW_PIXEL_WIDTH-1:0] PIXEL_MASK_16 = 16'hffff;
 
   localparam [POSITION_WIDTH-1:0] BUS_BYTES_POSITION = BUS_BYTES[POSITION_WIDTH-1:0];
   localparam [`CSW_DIM_WIDTH-1:0] LANES_DIM = LANES[`CSW_DIM_WIDTH-1:0];
@@ -205,8 +210,8 @@ module csw_fetch_align #(
   wire [2*AXI_DATA_WIDTH-1:0] window_bits = {w1_data_reg, w0_data_reg};
   wire [2*AXI_DATA_WIDTH-1:0] rotated = window_bits >> {ptr_reg, 3'b000};
   wire [`CSW_PIXEL_WIDTH-1:0] pixel_mask =
-      (w0_format_reg == `CSW_FORMAT_10) ? 16'h03ff :
-      (w0_format_reg == `CSW_FORMAT_12) ? 16'h0fff : 16'hffff;
+      (w0_format_reg == `CSW_FORMAT_10) ? PIXEL_MASK_10 :
+      (w0_format_reg == `CSW_FORMAT_12) ? PIXEL_MASK_12 : PIXEL_MASK_16;
 
   reg [LANES*`CSW_PIXEL_WIDTH-1:0] group_data;
   integer lane;
