@@ -73,6 +73,7 @@ TESTS += $(FORMAL_SIM_TESTS)
 .PHONY: formal-sim
 
 formal-sim:
+	@rm -f $(patsubst %,$(LOG_DIR)/%.result,$(FORMAL_SIM_TESTS))
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(FORMAL_SIM_TESTS))
 	@status=0; \
 	for name in $(FORMAL_SIM_TESTS); do \
