@@ -23,6 +23,7 @@ FORMAL_EXTRA_RUNS += csw_private.deep csw_private.ledgerwide
 
 formal:
 	@mkdir -p $(FORMAL_DIR)
+	@rm -f $(patsubst %,$(FORMAL_DIR)/%.result,$(FORMAL_RUNS))
 	-@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-,$(FORMAL_RUNS))
 	@status=0; \
 	for run in $(FORMAL_RUNS); do \
