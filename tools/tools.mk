@@ -8,6 +8,8 @@ SIM_SEED := --seed
 SIM_TOP := --top
 # $(call sim_random_init,SEED,MODULE): every state bit of MODULE starts at a random value
 sim_random_init = --two-state=random:$(1) --two-state-module $(2)
+# What the simulator prints when a concurrent assertion fails
+SIM_ASSERT_MESSAGE := assertion failed
 
 # GATE-LEVEL SIMULATION
 # A synthesized netlist runs on the kit's cell models in four states. Without
