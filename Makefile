@@ -194,7 +194,7 @@ pnr-%:
 # MUTANTS
 # Deliberate test bugs from mutants/table.tsv, each applied to a copy of the repository.
 mutants:
-	@BUILD=$(BUILD) mutants/run.sh
+	@BUILD=$(BUILD) SIM_ASSERT_MESSAGE='$(SIM_ASSERT_MESSAGE)' mutants/run.sh
 
 clean:
 	rm -rf $(BUILD)

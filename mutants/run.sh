@@ -6,6 +6,8 @@
 # usage: mutants/run.sh [ID...]   (default: every row whose unit is listed in mutants/enabled.txt)
 set -uo pipefail
 cd "$(dirname "$0")/.."
+# The simulator's own text for a failed assertion comes from the tool settings.
+assert_message=${SIM_ASSERT_MESSAGE:?SIM_ASSERT_MESSAGE is not set}
 table=mutants/table.tsv
 work=${BUILD:-build}/mutants
 mkdir -p "$work"
@@ -57,7 +59,8 @@ while IFS=$'\t' read -r id file _ _ _ _ test; do
   log="$work/$id.logs/$test.log"
   result=$(cat "$work/$id.logs/$test.result" 2>/dev/null)
   ran=0
-  if grep -q -E '^CSW_TEST_RESULT (PASS|FAIL)|assertion failed' "$log" 2>/dev/null; then ran=1; fi
+  if grep -q -E '^CSW_TEST_RESULT (PASS|FAIL)' "$log" 2>/dev/null ||
+    grep -q -F "$assert_message" "$log" 2>/dev/null; then ran=1; fi
   if [ $ran -eq 1 ] && [[ "$result" == FAIL* ]]; then
     echo "KILLED $id by $test"
     printf '%s\tkilled\n' "$id" >>"$results"
