@@ -25,6 +25,7 @@ gls:
 
 gls-equiv:
 	@[ -n "$(FLOW_HOME)" ] || { echo "FLOW_HOME is not set"; exit 1; }
+	@rm -f $(foreach build,$(GLS_BUILDS),$(GLS_DIR)/$(build)/equiv.result)
 	-@$(MAKE) --no-print-directory -k $(addprefix gls-equiv-,$(GLS_BUILDS))
 	@status=0; \
 	for build in $(GLS_BUILDS); do \
