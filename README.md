@@ -185,7 +185,8 @@ Checks that were not run for this release:
 ## Known issues
 
 Each item names its test or run. Tests listed in `dv/known_issues.txt` run
-in `make test` and are reported there, but do not fail it.
+in `make test` and are reported there, but do not fail it as long as every
+error they print holds the text given in that list.
 
 - `top-small-measure-spectral`: the small build's full spectral job (N 64,
   8 pairs, 272 output words on the 64-bit bus) completes 453 cycles after its
