@@ -250,7 +250,7 @@ module csw_fetch #(
       end
 
       AR_LOAD: begin
-        ar_state_next      = ar_abandon ? AR_IDLE : AR_RUN;
+        ar_state_next      = AR_RUN;
         ar_beat_next       = ar_next_row_reg[`CSW_ADDR_WIDTH-1:OFFSET_WIDTH];
         ar_beats_left_next = ar_row_beats;
         ar_next_row_next   = ar_row_after;
