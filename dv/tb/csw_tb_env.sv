@@ -485,6 +485,119 @@ package csw_tb_env_pkg;
       run_jobs(jobs);
     endtask
 
+    // WIDE ROWS AND LARGE IMAGES
+    // Kind 0 spreads the pixel values over the private bins, kind 1 over every
+    // shared bin, and kind 2 over a 4x2 tile grid across the row.
+    function csw_job wide_histogram(int format, int width, int height, int kind);
+      csw_job job = histogram(format, width, height, model.priv_bins, 1, 1, 1, 1, 0,
+                              $urandom_range(0, 20));
+      int shift;
+      if (kind == 1) job.value_bins = model.shared_bins;
+      if (kind == 2) begin
+        job.value_bins = model.shared_bins / 8;
+        job.tiles_x = 4;
+        job.tiles_y = 2;
+        job.tile_width = (width < 4) ? 1 : width / 4;
+        job.tile_height = 1;
+      end
+      shift = job.pixel_bits() - $clog2(job.value_bins);
+      job.shift = (shift > 0) ? shift : 0;
+      return job;
+    endfunction
+
+    // Jobs that read one filled region, each at its own source offset and stride
+    function csw_job wide_job(longint unsigned region, int format, int width, int height,
+                              int offset, int pad, int kind);
+      csw_job job = wide_histogram(format, width, height, kind);
+      job.stride = (width + pad) * job.pixel_bytes();
+      job.source = region + offset;
+      job.destination = allocate_destination(model.word_count(job) + 4);
+      job.tag = next_tag[7:0];
+      next_tag++;
+      return job;
+    endfunction
+
+    function void fill_bytes(longint unsigned base, longint unsigned bytes);
+      for (longint unsigned address = base; address < base + bytes; address += 4) begin
+        bit [31:0] value = $urandom();
+        for (int i = 0; i < 4; i++) memory.write_byte(address + i, value[8*i+:8]);
+      end
+    endfunction
+
+    // Random pixels alone, for ROIs whose beats would not fit the memory model
+    function void fill_pixels(csw_job job);
+      for (int row = 0; row < job.height; row++) begin
+        for (int column = 0; column < job.width; column++) begin
+          longint unsigned address = model.row_address(job, row) + column * job.pixel_bytes();
+          bit [15:0] value = $urandom();
+          memory.write_byte(address, value[7:0]);
+          if (job.pixel_bytes() == 2) memory.write_byte(address + 1, value[15:8]);
+        end
+      end
+    endfunction
+
+    // Rows of up to 65,535 pixels on both sides of the 16-bit width whose last
+    // byte lies 2^17 bytes past the start of its first beat, a tall thin ROI and
+    // a large image. The wide rows share one region of random bytes.
+    task test_hist_wide_rows();
+      csw_job jobs[$];
+      csw_job job;
+      int top_16 = model.bus_bytes - 2;
+      int top_8 = model.bus_bytes - 1;
+      int edge_width = (131076 - model.bus_bytes) / 2;
+      int large_height = small_build ? 12 : 48;
+      int large_stride = 4102;
+      longint unsigned region_bytes = 3 * 2 * (65535 + 40) + 2 * model.bus_bytes;
+      longint unsigned region = allocate_source(region_bytes, 1, 0);
+      fill_bytes(region, region_bytes);
+      $display("CSW_INFO wide rows: 16-bit edge at width %0d, offset %0d", edge_width, top_16);
+
+      // 8-bit rows
+      jobs.push_back(wide_job(region, 0, 65535, 2, 0, 0, 0));
+      jobs.push_back(wide_job(region, 0, 65535, 3, 1, 40, 1));
+      jobs.push_back(wide_job(region, 0, 65535, 3, top_8, 0, 2));
+      jobs.push_back(wide_job(region, 0, 65535, 2, top_8, 24, 0));
+      jobs.push_back(wide_job(region, 0, edge_width, 2, top_8, 0, 1));
+
+      // 16-bit rows below the edge, every row at the same offset or an earlier one
+      jobs.push_back(wide_job(region, 3, 65535, 2, 0, 1, 0));
+      jobs.push_back(wide_job(region, 2, 65535, 3, 2, 1, 2));
+      jobs.push_back(wide_job(region, 3, edge_width - 1, 3, top_16, 0, 0));
+      jobs.push_back(wide_job(region, 1, edge_width - 1, 2, top_16, 16, 1));
+
+      // Tall thin ROI, each row one byte further into the bus than the last
+      job = wide_histogram(0, 1, 65535, 0);
+      job.stride = model.bus_bytes + 1;
+      place(job, top_8);
+      fill_pixels(job);
+      jobs.push_back(job);
+
+      // 16-bit rows at and past the edge. With a stride of exactly the row bytes,
+      // the second row of a 65,535-pixel ROI starts at the top offset.
+      jobs.push_back(wide_job(region, 3, 65535, 2, 0, 0, 0));
+      jobs.push_back(wide_job(region, 2, 65535, 3, 2, 24, 2));
+      jobs.push_back(wide_job(region, 3, edge_width, 2, top_16, 0, 1));
+      jobs.push_back(wide_job(region, 3, edge_width, 3, top_16, 16, 0));
+      jobs.push_back(wide_job(region, 2, edge_width + 1, 2, top_16, 0, 2));
+      jobs.push_back(wide_job(region, 3, edge_width + 1, 2, top_16, 40, 0));
+      jobs.push_back(wide_job(region, 3, 65535, 2, 4, 8, 1));
+      jobs.push_back(wide_job(region, 3, 65535, 3, top_16, 0, 1));
+      jobs.push_back(wide_job(region, 3, 65535, 3, top_16, 40, 0));
+
+      // Large image whose rows overlap, so that it fits the memory model
+      job = wide_histogram(2, 65535, large_height, 0);
+      job.stride = large_stride;
+      job.source = region + 2;
+      job.destination = allocate_destination(model.word_count(job) + 4);
+      job.tag = next_tag[7:0];
+      next_tag++;
+      jobs.push_back(job);
+
+      stall_limit = 1000000;
+      run_jobs(jobs);
+      stall_limit = 400000;
+    endtask
+
     // Descriptor registers keep their values, so one field and a push make a new job
     task test_descriptor_reuse();
       csw_job first = histogram(2, 80, 5, 100, 1, 1, 1, 1, 3, 10);

@@ -7,7 +7,7 @@ TOP_MACROS := dv/macros/fakeregfile_128x64.v
 TOP_CASES := dv/tests/cases
 
 TOP_TESTS := registers hist-random hist-offsets hist-tiles hist-full-bins hist-flat \
-  hist-private hist-wrap descriptor-reuse hist-sweep hist-hazard hot-bin write-stall spectral-random spectral-maximum mixed bad-descriptors read-error \
+  hist-private hist-wrap hist-wide-rows descriptor-reuse hist-sweep hist-hazard hot-bin write-stall spectral-random spectral-maximum mixed bad-descriptors read-error \
   write-error queue-overflow reset reset-reads reset-replay reset-flush reset-readout reset-init \
   measure measure-spectral measure-direct model-spectral race-w1c race-pop race-push
 
