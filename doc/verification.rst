@@ -96,6 +96,11 @@ Test                   What it checks
 ``hist-private``       private-path jobs with ``PRIV_BINS`` bins, and one bin
 ``hist-wrap``          ROI rows that wrap past the top of the 40-bit address
                        space
+``hist-wide-rows``     rows of 65,535 pixels, and 16-bit rows on both sides of a
+                       row end 2^17 bytes past the first beat, at offsets 0, 1
+                       (16-bit: 2) and the top of the bus, on both paths, a
+                       1 x 65,535 ROI and an image of 3.1 million pixels (small
+                       build 0.8)
 ``descriptor-reuse``   pushes after changing only the output base, with push
                        data that has no bit 0
 ``hist-sweep``         private jobs, random and flat, with sweep periods of 16,
