@@ -98,9 +98,9 @@ Test                   What it checks
                        space
 ``hist-wide-rows``     rows of 65,535 pixels, and 16-bit rows on both sides of a
                        row end 2^17 bytes past the first beat, at offsets 0, 1
-                       (16-bit: 2) and the top of the bus, on both paths, a
-                       1 x 65,535 ROI and an image of 3.1 million pixels (small
-                       build 0.8)
+                       (2 for 16-bit pixels) and the top of the bus, on both
+                       paths, a 1 x 65,535 ROI and an image of 3.1 million
+                       pixels (0.8 million in the small build)
 ``descriptor-reuse``   pushes after changing only the output base, with push
                        data that has no bit 0
 ``hist-sweep``         private jobs, random and flat, with sweep periods of 16,
