@@ -158,11 +158,17 @@ Test                     Content
 ``fetch-reset-*``        reset for 2 to 10 cycles with bursts in flight, then the
                          next job pushed in the first cycle after it and every
                          later job checked as above
+``fetch-wide-*``         two-row jobs 65,535 pixels wide, as wide as the first
+                         16-bit row that ends 2^17 bytes or more past its first
+                         beat (65,522 large, 65,534 small), and one pixel
+                         narrower, with 8- and 16-bit pixels at offset 0 and the
+                         largest offset, the stride equal to the row's bytes,
+                         and a 16-bit row 4 bytes into its beat
 =======================  ==========================================================
 
-On commit ``746bef6``, ``make test-fetch-throughput-large`` and
+On commit ``de8a7f8``, ``make test-fetch-throughput-large`` and
 ``test-fetch-throughput-small`` measured 1.0 groups a cycle on the throughput
 ROI (16 and 4 pixels a cycle from the first to the last beat taken). In
 ``test-fetch-held-large`` and ``test-fetch-held-small`` two groups were left
-after the last beat, the last one 16 cycles later. Commit ``39072bb``, before
-the last change to the unit, gave the same figures.
+after the last beat, the last one 16 cycles later. Commit ``746bef6``, before
+the row counts were widened, gave the same figures.
