@@ -69,6 +69,12 @@ module csw_private_formal #(
   localparam [1:0] OP_PIXEL = 2'd1;
   localparam [1:0] OP_FLUSH = 2'd2;
   localparam [1:0] OP_MARKER = 2'd3;
+  localparam [VALUE_WIDTH-1:0] NEGATIVE_LIMIT = {VALUE_WIDTH{1'b1}} << THRESHOLD_BIT;
+
+  // A value kept in a private bin lies in (-2^T, 2^T).
+  function automatic bit kept_range(input [VALUE_WIDTH-1:0] value);
+    kept_range = value[VALUE_WIDTH-1] == value[THRESHOLD_BIT] && value != NEGATIVE_LIMIT;
+  endfunction
 
   // UNIT UNDER PROOF
   wire                             job_ready;
@@ -400,8 +406,8 @@ module csw_private_formal #(
             (pixel3 && !half3) ? value3 : stored[0+:VALUE_WIDTH];
         assign effective[bin][VALUE_WIDTH+:VALUE_WIDTH] = flush3 ? {VALUE_WIDTH{1'b0}} :
             (pixel3 && half3) ? value3 : stored[VALUE_WIDTH+:VALUE_WIDTH];
-        assign word_range_ok[bin] = (stored[VALUE_WIDTH-1] == stored[THRESHOLD_BIT]) &&
-            (stored[2*VALUE_WIDTH-1] == stored[VALUE_WIDTH+THRESHOLD_BIT]);
+        assign word_range_ok[bin] = kept_range(stored[0+:VALUE_WIDTH]) &&
+            kept_range(stored[VALUE_WIDTH+:VALUE_WIDTH]);
         assign word_init_ok[bin] = (bin >= dut.init_word_reg) || (stored == 0);
       end
 
@@ -525,20 +531,12 @@ module csw_private_formal #(
 
       // values in flight to the array stay in range
       assign lane_range_ok[lane] = (&word_range_ok) &&
-          (!dut.g_lane[lane].u_lane.pixel3_reg ||
-           dut.g_lane[lane].u_lane.value3_reg[VALUE_WIDTH-1] ==
-           dut.g_lane[lane].u_lane.value3_reg[THRESHOLD_BIT]) &&
-          (!dut.g_lane[lane].u_lane.pixel4_reg ||
-           dut.g_lane[lane].u_lane.value4_reg[VALUE_WIDTH-1] ==
-           dut.g_lane[lane].u_lane.value4_reg[THRESHOLD_BIT]) &&
-          (!dut.g_lane[lane].u_lane.pixel5_reg ||
-           dut.g_lane[lane].u_lane.value5_reg[VALUE_WIDTH-1] ==
-           dut.g_lane[lane].u_lane.value5_reg[THRESHOLD_BIT]);
+          (!dut.g_lane[lane].u_lane.pixel3_reg || kept_range(dut.g_lane[lane].u_lane.value3_reg)) &&
+          (!dut.g_lane[lane].u_lane.pixel4_reg || kept_range(dut.g_lane[lane].u_lane.value4_reg)) &&
+          (!dut.g_lane[lane].u_lane.pixel5_reg || kept_range(dut.g_lane[lane].u_lane.value5_reg));
       assign lane_flush_range_ok[lane] = !dut.g_lane[lane].u_lane.flush3_reg ||
-          (dut.g_lane[lane].u_lane.flush_low3_reg[VALUE_WIDTH-1] ==
-           dut.g_lane[lane].u_lane.flush_low3_reg[THRESHOLD_BIT] &&
-           dut.g_lane[lane].u_lane.flush_high3_reg[VALUE_WIDTH-1] ==
-           dut.g_lane[lane].u_lane.flush_high3_reg[THRESHOLD_BIT]);
+          (kept_range(dut.g_lane[lane].u_lane.flush_low3_reg) &&
+           kept_range(dut.g_lane[lane].u_lane.flush_high3_reg));
       assign lane_init_ok[lane] = &word_init_ok;
     end
   endgenerate
