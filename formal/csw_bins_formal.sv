@@ -200,6 +200,8 @@ module csw_bins_formal #(
   integer ref_bank;
   integer ref_class;
   integer read_account;
+  integer store_set;
+  integer store_account;
 
   always @(*) begin
     for (ref_set = 0; ref_set < 2; ref_set = ref_set + 1) begin
@@ -245,13 +247,15 @@ module csw_bins_formal #(
     end
   end
 
+  // This block takes loop variables of its own, because a variable shared with the block
+  // above gets two drivers in the formal flow, which tied the address of bank 1 to 1.
   always @(posedge clk) begin
-    for (ref_set = 0; ref_set < 2; ref_set = ref_set + 1) begin
-      for (ref_account = 0; ref_account < ACCOUNTS; ref_account = ref_account + 1) begin
+    for (store_set = 0; store_set < 2; store_set = store_set + 1) begin
+      for (store_account = 0; store_account < ACCOUNTS; store_account = store_account + 1) begin
         if (!rst_n) begin
-          reference_reg[ref_set][ref_account] <= {BIN_WIDTH{1'b0}};
+          reference_reg[store_set][store_account] <= {BIN_WIDTH{1'b0}};
         end else begin
-          reference_reg[ref_set][ref_account] <= reference_next[ref_set][ref_account];
+          reference_reg[store_set][store_account] <= reference_next[store_set][store_account];
         end
       end
     end
@@ -667,14 +671,15 @@ module csw_bins_formal #(
   reg [4:0] spacing_seen;
   reg [BANK_ADDR_WIDTH:0] last_update_reg[0:STAGES];  // {valid, addr} of bank 0, set 0
   reg crossing;
+  integer shift_stage;
   integer seen_stage;
 
   always @(posedge clk) begin
     last_update_reg[0] <= {rst_n && bank_fire[0] && !bank_marker[0] && !bank_set[0],
                            bank_addr[0+:BANK_ADDR_WIDTH]};
-    for (seen_stage = 1; seen_stage <= STAGES; seen_stage = seen_stage + 1) begin
-      last_update_reg[seen_stage] <= {rst_n && last_update_reg[seen_stage-1][BANK_ADDR_WIDTH],
-                                      last_update_reg[seen_stage-1][BANK_ADDR_WIDTH-1:0]};
+    for (shift_stage = 1; shift_stage <= STAGES; shift_stage = shift_stage + 1) begin
+      last_update_reg[shift_stage] <= {rst_n && last_update_reg[shift_stage-1][BANK_ADDR_WIDTH],
+                                       last_update_reg[shift_stage-1][BANK_ADDR_WIDTH-1:0]};
     end
   end
 
@@ -703,5 +708,18 @@ module csw_bins_formal #(
   cover_read_clamped : cover property (@(posedge clk) checking && expect_valid_reg[LATENCY-1] &&
       (expected == BIN_MAX || expected == BIN_MIN) && set_overflow != 2'b00);
   cover_read_crossing : cover property (@(posedge clk) checking && crossing);
+
+  // UPDATES AT EVERY ADDRESS
+  genvar cover_bank;
+  genvar cover_addr;
+  generate
+    for (cover_bank = 0; cover_bank < BANKS; cover_bank = cover_bank + 1) begin : g_cover_bank
+      for (cover_addr = 0; cover_addr < BANK_BINS; cover_addr = cover_addr + 1) begin : g_cover_addr
+        cover_update_addr : cover property (@(posedge clk) checking && bank_fire[cover_bank] &&
+            !bank_marker[cover_bank] &&
+            bank_addr[cover_bank*BANK_ADDR_WIDTH+:BANK_ADDR_WIDTH] == cover_addr);
+      end
+    end
+  endgenerate
 
 endmodule
