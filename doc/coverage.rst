@@ -48,10 +48,12 @@ per-file lists, sources annotated by ``verilator_coverage --annotate``, and
 Results
 -------
 
-The figures below are from ``make coverage`` on commit ``cfd804f``, 163
-tests on 8 cores in about 23 minutes, with other work on the machine. 162
-passed. The run of ``.ci/run`` on commit ``5444cb6`` gave the same figures. ``top-small-measure-spectral`` failed as it does in ``make test`` (it
-is on the known-issues list), so its coverage is not counted, and the target
+The figures below are from ``make coverage`` on commit ``746bef6``, in the
+run of ``.ci/run``. The runs on commits ``cfd804f`` (163 tests on 8 cores in
+about 23 minutes, with other work on the machine) and ``5444cb6`` gave the
+same figures. In each run 162 of the 163 tests passed.
+``top-small-measure-spectral`` failed as it does in ``make test`` (it is on
+the known-issues list), so its coverage is not counted, and the target
 passed.
 
 =======  ================  ==============
@@ -122,12 +124,12 @@ and ``csw_cover_private_checker``) next to those of ``csw_coverage``, so
 there are 173 of them instead of 82. As before, the report is a record and
 no cover point fails the target.
 
-In the run above 169 of the 173 bins were hit. The four others belong to the
-cover modules:
+In the run above 169 of the 173 bins were hit. The four others are bins of
+three crosses of the cover modules:
 
-* ``merge_cg.largest_side_cross``, a largest group of one lane with one or
-  both side classes merged. These cannot occur, because a merged side class
-  is a group of two lanes or more.
+* ``merge_cg.largest_side_cross``, two bins, a largest group of one lane with
+  one side class merged or with both. Neither can occur, because a merged
+  side class is a group of two lanes or more.
 * ``queue_cg.full_reason_cross``, a lane held by a full queue in a cycle in
   which no bank queue holds eight entries.
 * ``race_cg.kind_offset_cross``, an end flush at offset 1 (``offset[0]``),
@@ -140,4 +142,5 @@ cover modules bound into the top-level design missed six in both builds:
 ``sweep_pass_dropped``, ``threshold_at_end_flush_read`` and
 ``threshold_with_sweep_flush`` of the private module. The same modules hit
 all six in the unit tests of csw_conflict and csw_private. The last miss is
-``cover_read_clamped`` of the shared bin unit's formal harness.
+``cover_read_clamped`` of the 48-bit harness (``u_wide``) in the simulation
+of the shared bin unit's formal harness.
