@@ -93,21 +93,24 @@ Cycle  Work
   issued at t-1, t-2 and t-3, which sit in stages 3, 4 and 5 when the op
   reaches stage 2. Each half is taken from the youngest of those stages that
   wrote it (a flush of the word gives 0), otherwise from the RAM.
-* **Threshold.** The new value fits in 24 bits because the stored value is
-  below 2^22 in magnitude and a weight below 2^16. It has reached 2^22
-  exactly when bits 23 and 22 differ. The whole value is then sent on that
-  lane with the lane's bin, and 0 is written.
+* **Threshold.** A new value ``v`` is flushed when ``v >= 2^22`` or
+  ``v <= -2^22``, so a stored value lies strictly between -2^22 and 2^22.
+  The new value fits in 24 bits because the stored value is below 2^22 in
+  magnitude and a weight below 2^16. The test flushes it when bits 23 and 22
+  differ, and also when it equals -2^22 (``0xC00000``), where the two bits
+  agree. The whole value is then sent on that lane with the lane's bin, and 0
+  is written.
 * **Word flush.** Both bins of word ``w`` are read in all lanes, each summed
   over the lanes by a two-stage tree of four-input adds (26 then 28 bits in
   the large build), and sent as one beat on lanes 0 and 1 with bins ``2w``
   and ``2w+1``.
 
 The unit synthesizes alone with its large-build parameters to 43,000 cells
-and 16 macros, with 817 ps of slack at 384 MHz at the slow corner before
-layout (33,000 cells and 849 ps in the small build). These figures come from
-``make synth-csw_private.<build>``, run by ``make pnr`` on commit
-``9b7a6eb``. The worst paths run from
-``upd_valid`` and ``upd_marker`` through the op select.
+and 16 macros, with 794 ps of slack at 384 MHz at the slow corner before
+layout (34,000 cells and 827 ps in the small build). These figures come from
+``make synth SYNTH_UNITS=csw_private`` on commit ``c152664``. The worst
+paths run from ``upd_valid`` and ``upd_marker`` through the op select, and
+no path into the stage 3 registers of a lane is among the 200 worst.
 
 Ops
 ---
@@ -181,7 +184,9 @@ Stimulus changes at the falling clock edge, so the testbench gives the same
 result in the event-driven simulator and in Verilator.
 Its scoreboard sums everything that leaves on ``acc_*`` per bin and per side
 bin, and compares it with the sum of everything sent in when the job's marker
-leaves. Direct jobs are also compared beat for beat.
+leaves. Direct jobs are also compared beat for beat, and so are private jobs
+with the sweep off, against a model of each lane's bins that gives the
+threshold flushes and the end flush.
 
 ==============================  ===============================================
 Test                            Case
@@ -191,6 +196,9 @@ Test                            Case
                                 across the threshold
 ``flush-race``                  threshold crossings beside short sweep periods
                                 and just ahead of the end flush
+``threshold``                   every lane lands on 2^22, 2^22 - 1, -2^22 and
+                                1 - 2^22 by a last step of 1 and of 65,535,
+                                then steps once more
 ``sweep-race``, ``end-race``    a crossing 1 to 5 cycles ahead of a sweep flush,
                                 and 2 to 5 ahead of the end flush
 ``hot-sweep``                   a hot bin crossing its threshold with the sweep
