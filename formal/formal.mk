@@ -1,5 +1,7 @@
 # Formal proofs with SymbiYosys, one run per unit and task. A run passes only
 # when SymbiYosys reports PASS; a failure, an error or a time-out fails the target.
+# The model must also pass the Yosys check with no problem (a net with two drivers
+# is one) and hold an assert for a proof or a cover for a cover task.
 
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_RUNS_PRIVATE := csw_private.pipeline csw_private.lanes csw_private.stages csw_private.tree \
@@ -36,17 +38,46 @@ formal-extra:
 	@mkdir -p $(FORMAL_DIR)
 	@$(MAKE) --no-print-directory -k $(addprefix formal-,$(FORMAL_EXTRA_RUNS))
 
+# The last cell statistics of the backend log give the asserts and covers that the
+# solver sees, after the flow has dropped what the mode does not check.
 formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	@rm -rf $(FORMAL_DIR)/$* $(FORMAL_DIR)/$*.result
 	@TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* formal/$(basename $*).sby $(patsubst .%,%,$(suffix $*)) \
 	  > $(FORMAL_DIR)/$*.log 2>&1; \
-	status=$$?; \
-	if [ $$status -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_DIR)/$*.log; then \
-	  echo "PASS $*" | tee $(FORMAL_DIR)/$*.result; \
+	status=$$?; reason=; \
+	model=$(FORMAL_DIR)/$*/model; \
+	mode=$$(awk '$$1 == "mode" { print $$2 }' $(FORMAL_DIR)/$*/config.sby 2>/dev/null); \
+	stat_log=$$(ls $$model/design_smt2.log $$model/design_aiger.log $$model/design_btor*.log \
+	  2>/dev/null | head -n 1); \
+	counts=$$([ -n "$$stat_log" ] && awk '/^=== .* ===$$/ { block = 1; cells = 0; asserts = 0; covers = 0 } \
+	  block && $$2 == "cells" { cells = 1 } block && $$2 == "$$assert" { asserts = $$1 } \
+	  block && $$2 == "$$cover" { covers = $$1 } \
+	  END { if (cells) print asserts, covers }' $$stat_log); \
+	asserts=$${counts% *}; covers=$${counts#* }; \
+	if [ $$status -ne 0 ] || ! grep -q 'DONE (PASS' $(FORMAL_DIR)/$*.log; then \
+	  reason="exit $$status"; \
+	elif grep -q -E 'conflicting drivers|Drivers conflicting' $$model/*.log 2>/dev/null; then \
+	  reason="a net with conflicting drivers in the Yosys logs of $$model"; \
+	elif grep -q -E 'Found and reported [1-9]' $$model/*.log 2>/dev/null; then \
+	  reason="problems found by the Yosys check in $$model"; \
+	elif ! grep -q 'Found and reported 0 problems' $$model/design_prep.log 2>/dev/null; then \
+	  reason="no Yosys check result in $$model/design_prep.log"; \
+	elif [ -z "$$counts" ]; then \
+	  reason="no cell statistics in the backend log of $$model"; \
+	elif [ "$$mode" = prove ] || [ "$$mode" = bmc ]; then \
+	  [ "$$asserts" -gt 0 ] || reason="$$mode task without an assert in the model"; \
+	elif [ "$$mode" = cover ]; then \
+	  [ "$$covers" -gt 0 ] || reason="cover task without a cover in the model"; \
 	else \
-	  echo "FAIL $* (exit $$status, log $(FORMAL_DIR)/$*.log)" | tee $(FORMAL_DIR)/$*.result; \
-	  grep -m 5 -E 'Assert failed|summary:|ERROR|TIMEOUT' $(FORMAL_DIR)/$*.log | sed 's/^/    /'; \
+	  reason="unknown mode '$$mode' in $(FORMAL_DIR)/$*/config.sby"; \
+	fi; \
+	if [ -z "$$reason" ]; then \
+	  echo "PASS $* ($$mode, $$asserts asserts, $$covers covers)" | tee $(FORMAL_DIR)/$*.result; \
+	else \
+	  echo "FAIL $* ($$reason, log $(FORMAL_DIR)/$*.log)" | tee $(FORMAL_DIR)/$*.result; \
+	  grep -m 5 -E 'Assert failed|summary:|ERROR|TIMEOUT|conflicting|problems' $(FORMAL_DIR)/$*.log | \
+	    sed 's/^/    /'; \
 	  exit 1; \
 	fi
 
