@@ -121,19 +121,31 @@ Cover points
 properties of both builds together to ``cover_points.txt``. The bins now
 include those of the two bound cover modules (``csw_cover_conflict_checker``
 and ``csw_cover_private_checker``) next to those of ``csw_coverage``, so
-there are 173 of them instead of 82. As before, the report is a record and
-no cover point fails the target.
+there are 173 of them instead of 82.
+
+Every cover point is part of the target. ``report.sh`` adds up the hits of
+each covergroup bin and each cover property over both builds and every
+instance, and fails on a point that no test hit unless
+``dv/coverage/cover_waivers.txt`` gives its reason. It also fails on a waiver
+whose point was hit or does not exist. A covergroup bin is named
+``covergroup.coverpoint.bin`` and a cover property by its file and label
+(``csw_cover_private_checker.sweep_pass_dropped``).
 
 In the run above 169 of the 173 bins were hit. The four others are bins of
-three crosses of the cover modules:
+three crosses of the cover modules, and none can occur, so each is waived:
 
 * ``merge_cg.largest_side_cross``, two bins, a largest group of one lane with
-  one side class merged or with both. Neither can occur, because a merged
-  side class is a group of two lanes or more.
+  one side class merged or with both. A merged side class is a group of two
+  lanes or more.
 * ``queue_cg.full_reason_cross``, a lane held by a full queue in a cycle in
-  which no bank queue holds eight entries.
-* ``race_cg.kind_offset_cross``, an end flush at offset 1 (``offset[0]``),
-  which cannot occur because the marker takes a cycle.
+  which no bank queue holds eight entries. A queue has no free entry only
+  when it holds eight and is not popped.
+* ``race_cg.kind_offset_cross``, an end flush at offset 1 (``offset[0]``).
+  The marker takes a cycle.
+
+Over both builds and all instances, 209 of the 213 points were hit and the
+four above were waived (``report.sh`` on the coverage data of the CI run on
+commit ``746bef6``).
 
 Cover properties are counted per instance, and 77 of the 90 were hit. The
 cover modules bound into the top-level design missed six in both builds:

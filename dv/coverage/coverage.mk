@@ -2,6 +2,7 @@
 
 COV_DIR := $(BUILD)/coverage
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_COVER_WAIVERS := dv/coverage/cover_waivers.txt
 COV_LIMIT := 90
 
 # The two top-level testbenches take longest to build, so a test of each starts first.
@@ -20,5 +21,5 @@ coverage:
 	  'sim_random_init=+verilator+rand+reset+2' $(addprefix test-,$(COV_ORDER))
 	@status=0; \
 	dv/scripts/summary.sh $(COV_DIR)/logs $(KNOWN_ISSUES) $(TESTS) || status=1; \
-	dv/coverage/report.sh $(COV_DIR) $(COV_EXCLUSIONS) $(COV_LIMIT) $(TESTS) || status=1; \
+	dv/coverage/report.sh $(COV_DIR) $(COV_EXCLUSIONS) $(COV_COVER_WAIVERS) $(COV_LIMIT) $(TESTS) || status=1; \
 	exit $$status

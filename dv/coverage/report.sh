@@ -1,11 +1,12 @@
 #!/usr/bin/env bash
 # Merge the coverage of the passing tests and check the figures of rtl/ against the limit.
-# usage: report.sh COV_DIR EXCLUSIONS LIMIT TEST_NAMES...
+# usage: report.sh COV_DIR EXCLUSIONS COVER_WAIVERS LIMIT TEST_NAMES...
 set -u
 out=$1
 exclusions=$2
-limit=$3
-shift 3
+cover_waivers=$3
+limit=$4
+shift 4
 report=$out/report
 rm -rf "$report"
 mkdir -p "$report"
@@ -14,6 +15,7 @@ for tool in verilator_coverage lcov; do
   command -v $tool >/dev/null || { echo "missing tool: $tool"; exit 1; }
 done
 [ -f "$exclusions" ] || { echo "missing exclusion list $exclusions"; exit 1; }
+[ -f "$cover_waivers" ] || { echo "missing cover point waiver list $cover_waivers"; exit 1; }
 [[ $limit =~ ^[0-9]+$ ]] || { echo "limit $limit is not a whole percentage"; exit 1; }
 lcov_options=(--quiet --rc branch_coverage=1)
 
@@ -133,6 +135,50 @@ if [ -f "$report/both.dat" ]; then
     grep -q -E "^ +$type +:" <<<"$cover_figures" || failures+=("no $type figure in the cover point report")
   done
   [ -z "$cover_figures" ] || sed 's/^ */cover points, /' <<<"$cover_figures"
+
+  # Every cover point must be hit by some test of either build, in any instance, or be
+  # waived with its reason. A covergroup bin is named covergroup.coverpoint.bin, and a
+  # cover property by its file's name and its label.
+  awk -F'\001' '
+    /^C / {
+      count = $NF; sub(/^.*\047 /, "", count)
+      file = ""; label = ""; type = ""; hier = ""
+      for (i = 1; i <= NF; i++) {
+        split($i, pair, "\002")
+        if (pair[1] == "f") file = pair[2]
+        else if (pair[1] == "o") label = pair[2]
+        else if (pair[1] == "t") type = pair[2]
+        else if (pair[1] == "h") { hier = pair[2]; sub(/\047.*$/, "", hier) }
+      }
+      if (type == "covergroup") point = hier
+      else { sub(/^.*\//, "", file); sub(/\.sv$/, "", file); point = file "." label }
+      if (point == "" || count !~ /^[0-9]+$/) { print "UNPARSED " NR; next }
+      hits[point] += count
+    }
+    END { for (point in hits) print hits[point], point }' "$report/cover.dat" \
+    | sort -k 2 >"$report/cover_hits.txt"
+  if grep -q '^UNPARSED' "$report/cover_hits.txt" || [ ! -s "$report/cover_hits.txt" ]; then
+    failures+=("cover point data not parsed, see $report/cover_hits.txt")
+  fi
+  points=$(wc -l <"$report/cover_hits.txt")
+  missed=0
+  waived=0
+  while read -r count point; do
+    [ "$count" = 0 ] || continue
+    missed=$((missed + 1))
+    if grep -q -F -x "$point" <(grep -v '^#' "$cover_waivers" | awk -F'\t' 'NF == 2 {print $1}'); then
+      waived=$((waived + 1))
+    else
+      failures+=("cover point $point never hit")
+    fi
+  done <"$report/cover_hits.txt"
+  while IFS=$'\t' read -r point reason; do
+    case $point in \#* | "") continue ;; esac
+    [ -n "$reason" ] || failures+=("cover point waiver $point gives no reason")
+    grep -q -F -x "0 $point" "$report/cover_hits.txt" ||
+      failures+=("cover point waiver $point names a point that was hit or does not exist")
+  done <"$cover_waivers"
+  echo "cover points, $((points - missed)) of $points hit over both builds, $waived of the others waived"
 fi
 
 echo "details in $report"
