@@ -36,5 +36,7 @@ bind csw_fetch csw_fetch_checker #(
     .r_context_valid(r_context_valid),
     .r_context_pop(r_context_pop),
     .w0_valid(u_align.w0_valid_reg),
-    .w1_valid(u_align.w1_valid_reg)
+    .w1_valid(u_align.w1_valid_reg),
+    .ar_loading(ar_state_reg == AR_LOAD),
+    .r_draining_by_count(r_state_reg == R_DRAIN_COUNT)
 );

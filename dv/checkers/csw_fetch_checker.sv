@@ -37,7 +37,9 @@ module csw_fetch_checker #(
     input wire                  r_context_valid,
     input wire                  r_context_pop,
     input wire                  w0_valid,
-    input wire                  w1_valid
+    input wire                  w1_valid,
+    input wire                  ar_loading,
+    input wire                  r_draining_by_count
 );
 
   localparam BUS_BYTES = AXI_DATA_WIDTH / 8;
@@ -69,6 +71,12 @@ module csw_fetch_checker #(
 
   r_context_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) r_context_pop |-> r_context_valid);
+
+  // WALKERS
+  // A counted drain needs beats of the job the address walker is issuing, so the
+  // address walker never loads a new job during one. Its load state has no abandon path.
+  no_load_during_counted_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) r_draining_by_count |-> !ar_loading);
 
   // READ BURSTS
   ar_fields :
