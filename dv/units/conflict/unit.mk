@@ -4,6 +4,7 @@
 CONFLICT_FILES := +incdir+rtl/include rtl/common/csw_skid.v rtl/csw_conflict_tree.v rtl/csw_conflict_queue.v \
   rtl/csw_conflict.v dv/checkers/csw_conflict_checker.sv dv/checkers/csw_conflict_bind.sv \
   dv/checkers/csw_cover_conflict_checker.sv dv/checkers/csw_cover_conflict_bind.sv \
+  dv/checkers/csw_skid_checker.sv dv/checkers/csw_skid_bind.sv \
   dv/units/conflict/csw_conflict_tb.sv
 CONFLICT_LARGE := -GLANES=16 -GSHARED_BINS=4096 -GBANKS=16
 CONFLICT_SMALL := -GLANES=4 -GSHARED_BINS=1024 -GBANKS=8

@@ -2,7 +2,8 @@
 
 INDEX_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_skid.v \
   rtl/csw_index_setup.v rtl/csw_index.v dv/checkers/csw_index_checker.sv \
-  dv/checkers/csw_index_bind.sv dv/units/index/tb_csw_index.sv
+  dv/checkers/csw_index_bind.sv dv/checkers/csw_fifo_checker.sv dv/checkers/csw_fifo_bind.sv \
+  dv/checkers/csw_skid_checker.sv dv/checkers/csw_skid_bind.sv dv/units/index/tb_csw_index.sv
 INDEX_LARGE := -GLANES=16 -GSHARED_BINS=4096
 INDEX_SMALL := -GLANES=4 -GSHARED_BINS=1024
 INDEX_TESTS := index-histogram-large index-histogram-small index-spectral-large index-spectral-small \

@@ -3,7 +3,7 @@
 
 OUT_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_twiddle_rom.v rtl/csw_out_csa.v rtl/csw_out_combine.v \
   rtl/csw_out_write.v rtl/csw_out.v dv/checkers/csw_out_checker.sv dv/checkers/csw_out_bind.sv \
-  dv/units/out/csw_out_tb.sv
+  dv/checkers/csw_fifo_checker.sv dv/checkers/csw_fifo_bind.sv dv/units/out/csw_out_tb.sv
 OUT_LARGE := -GAXI_DATA_WIDTH=256 -GSHARED_BINS=4096
 OUT_SMALL := -GAXI_DATA_WIDTH=64 -GSHARED_BINS=1024
 OUT_SCENARIOS := mixed spectral empty latency reset

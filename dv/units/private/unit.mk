@@ -5,6 +5,7 @@ PRIVATE_SOURCES := +incdir+rtl/include +incdir+dv/units/private \
   rtl/csw_private_tree.v rtl/csw_private_lane.v rtl/csw_private.v \
   $(MACRO_MODELS) dv/checkers/csw_private_checker.sv dv/checkers/csw_private_bind.sv \
   dv/checkers/csw_cover_private_checker.sv dv/checkers/csw_cover_private_bind.sv \
+  dv/checkers/csw_fifo_checker.sv dv/checkers/csw_fifo_bind.sv \
   dv/units/private/csw_private_tb.sv
 PRIVATE_LARGE := -GLANES=16 -GSHARED_BINS=4096 -GPRIV_BINS=256
 PRIVATE_SMALL := -GLANES=4 -GSHARED_BINS=1024 -GPRIV_BINS=64
