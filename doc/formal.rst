@@ -24,10 +24,26 @@ Harness                                Unit and size
 =====================================  ==========================================
 
 ``make formal`` runs every task listed in ``formal/formal.mk``, in parallel.
-A task passes only when SymbiYosys reports PASS. A failed assertion, an
-elaboration error or the 300-second time-out of a task fails the target. On
-eight cores the 25 tasks of the target took about two minutes on commit
-``5444cb6``, in the run of ``.ci/run``.
+A task passes only when SymbiYosys reports PASS and the Yosys logs of its
+model pass two checks:
+
+* The Yosys check pass reports no problem. A net with two drivers, or a
+  driver that conflicts with a constant, is such a problem.
+* The cell statistics of the backend log (``design_smt2.log`` or
+  ``design_aiger.log``) count at least one ``$assert`` in a prove or bmc
+  task, and at least one ``$cover`` in a cover task. A proof with no
+  assertion left in its model passes in SymbiYosys while checking nothing.
+
+A failed assertion, an elaboration error, the 300-second time-out of a task,
+a log without the check result or the statistics, or an unknown mode fails
+the target. The result line of each task gives its mode and counts, for
+example ``PASS csw_bins.prove (prove, 13 asserts, 0 covers)``. On eight
+cores the 25 tasks of the target took about two minutes on commit
+``5444cb6``, in the run of ``.ci/run``. With the two checks, all 25 passed
+on commit ``193fcf2`` (``make formal``, six tasks at a time on a machine
+shared with other jobs, 3 minutes 8 seconds). The only Yosys warnings in
+their logs were those of the abc flow of the account task, which treats the
+free inputs of the harness as ``$anyseq``.
 
 Private bin unit
 ----------------
@@ -485,8 +501,10 @@ used while writing the invariants.
 
 The cover task reaches updates to one bin 1, 2, 3, 4 and 5 cycles apart (the
 last one meets the RAM and no forwarding path), a read of a bin that holds
-updates, a read of a clamped bin of a flagged set, and a read of a bin of one
-set while an update to the same bin of the other set is in the pipeline.
+updates, a read of a clamped bin of a flagged set, a read of a bin of one
+set while an update to the same bin of the other set is in the pipeline, and
+an update at each of the four addresses of each bank
+(``cover_update_addr``).
 
 Readout and accumulation meet only in that last way. A set is read only once
 it is drained, and it takes no entry until it is released, so an update
@@ -511,15 +529,28 @@ Results
 =======  ================  ==============  ===========  ==================
 Task     Engine            Depth           Run time     Result
 =======  ================  ==============  ===========  ==================
-prove    smtbmc bitwuzla   k-induction, 4  about 20 s   pass (unbounded)
-reach    smtbmc yices      28              about 35 s   all covers reached
+prove    smtbmc bitwuzla   k-induction, 4  about 19 s   pass (unbounded)
+reach    smtbmc yices      28              about 31 s   all covers reached
 =======  ================  ==============  ===========  ==================
 
-Run times are from ``make formal-csw_bins.prove`` and
-``make formal-csw_bins.reach`` on commit ``954d9d4``, run together with the
-conflict tasks four at a time on a machine that other jobs kept busy. The covers are reached at steps 7 to 11 (the five
-spacings), 13 (a read beside an update of the other set), 15 (a read of a bin
-with updates) and 18 (a read of a clamped bin).
+Run times are from ``make formal`` on commit ``193fcf2``, six tasks at a
+time on a machine that other jobs kept busy. The covers are reached at
+steps 6 (an update at each address), 7 to 11 (the five spacings), 13 (a read
+beside an update of the other set), 15 (a read of a bin with updates) and 18
+(a read of a clamped bin).
+
+The harness had once used the same integer loop variables (``ref_set``,
+``ref_account``) in the combinational block of the reference and in the
+clocked block that stores it. Yosys then made ``ref_account`` a flop whose
+output also drove the address of bank 1, and its check reported conflicting
+drivers on ``bank_addr[3:2]``. In the model that bank's address was tied to
+1 (bin 3). A cover of an update of bank 1 at any other address, added to a
+copy of that harness, was unreachable to depth 12. The proofs passed in that
+state, so until commit ``17c2239`` they checked bank 1 at one address only.
+Each block now has loop variables of its own, the Yosys check reports no
+problem, and ``make formal`` fails a task whose check reports one. With the
+address free the prove task still passes by induction at depth 4, and the
+reach task finds an update at every address of both banks in step 6.
 
 With yices the induction step of the whole task did not finish within five
 minutes, while bitwuzla proves it in seconds. Two deliberate faults in a
