@@ -16,7 +16,13 @@ The testbench top (``tb`` in ``dv/tb/csw_tb_top.sv``) instantiates
 owns the clock, the synchronous reset and a cycle watchdog (``+MAX_CYCLES``,
 3,000,000 by default and 12,000,000 for the two longest tests). The test is chosen by ``+TEST=name``, and the spectral
 case folder by ``+CASES=dir``. The bound checkers in ``dv/checkers`` are
-compiled with it when they exist.
+compiled with it when they exist. Besides the checker of each unit,
+``csw_fifo_checker`` and ``csw_skid_checker`` are bound to every instance of
+the common FIFO and skid buffer, and the unit tests of the units that use
+them compile them too. They check the count and flags against the pushes and
+pops, that a refused push or a stalled output beat is held, and that entries
+leave in order. A FIFO deeper than 16 entries is checked for order on one
+sampled entry at a time.
 
 We use plain classes, no UVM:
 
