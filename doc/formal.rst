@@ -547,6 +547,9 @@ drivers on ``bank_addr[3:2]``. In the model that bank's address was tied to
 1 (bin 3). A cover of an update of bank 1 at any other address, added to a
 copy of that harness, was unreachable to depth 12. The proofs passed in that
 state, so until commit ``17c2239`` they checked bank 1 at one address only.
+A deliberate fault in a copy of ``csw_bins.v``, which sends the updates of
+bank 1 at address 2 to address 0, passed the prove task of the old harness
+and fails that of the new one on ``assert_chains``.
 Each block now has loop variables of its own, the Yosys check reports no
 problem, and ``make formal`` fails a task whose check reports one. With the
 address free the prove task still passes by induction at depth 4, and the
