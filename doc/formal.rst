@@ -59,7 +59,7 @@ through the unit's parameters:
 Parameter                Harness   Unit    Effect in the harness
 =======================  ========  ======  ====================================
 ``PRIV_WIDTH``           3         24      private bins hold -4 to 3
-``PRIV_THRESHOLD_LOG2``  1         22      a bin is flushed once it leaves -2 to 1
+``PRIV_THRESHOLD_LOG2``  1         22      a bin is flushed once it leaves -1 to 1
 ``WEIGHT_WIDTH``         2         17      weights are -2 to 1, every value free
 ``UPDATE_WIDTH``         4         28      derived, ``PRIV_WIDTH`` plus 1
 =======================  ========  ======  ====================================
@@ -68,8 +68,9 @@ We chose these widths so that every kind of flush happens within a few
 cycles. The threshold bit sits just below the top bit, as in the unit, and
 the weight has one bit more than the threshold bit's index, the widest the
 threshold test allows. Two updates of one bin can therefore cross the
-threshold (1 and 1, or -2 and -1), and the reach task finds a crossing in
-step 9, four cycles after the clear. With the sweep period held to 0 to 3, a
+threshold (1 and 1, or -1 and -1), a single update of -2 crosses it at once,
+and the reach task finds a crossing in step 8, three cycles after the
+clear. With the sweep period held to 0 to 3, a
 sweep pass starts at most three cycles after a private job's context
 arrives, and again every period. The shared bin clamp belongs to the shared bin
 unit and is not part of this harness.
@@ -149,7 +150,7 @@ job task:
   applied, equal the array word, so the forwarded value of stage 2 is the
   array word with the write of stage 3 applied;
 * ``assert_range``, ``assert_flush_range``: stored values and values in
-  flight to the array lie in -2 to 1, and flush sums fit ``UPDATE_WIDTH``;
+  flight to the array lie in -1 to 1, and flush sums fit ``UPDATE_WIDTH``;
 * ``assert_fifo``: FIFO pointers agree with the level, and the credits never
   overbook the FIFO;
 * ``assert_end_held``: during an end flush the marker is held at the input.
@@ -229,11 +230,11 @@ The reach task finds a trace for each cover property:
 ==========================  ==================================================  ====
 Cover                       State                                               Step
 ==========================  ==================================================  ====
-``cover_hot_sweep``         a threshold crossing while a sweep pass is pending  9
+``cover_hot_sweep``         a threshold crossing while a sweep pass is pending  8
 ``cover_sweep_race``        a threshold crossing with a sweep flush of its      9
                             word one to three stages away
 ``cover_race_end_flush``    after such a race, an end flush is issued           11
-``cover_crossing``          a threshold flush value at stage 5                  12
+``cover_crossing``          a threshold flush value at stage 5                  11
 ``cover_race_end``          after such a race and its end flush, the marker     17
                             that closes the job leaves the unit
 ==========================  ==================================================  ====
@@ -642,7 +643,7 @@ reach    smtbmc yices      30     about 2 min  reached
 
 Both inits take the first five cycles, and a job's marker reaches
 ``set_drained`` about 16 cycles after its first update beat. The reach task
-shows an end flush and a sweep flush at step 9, a threshold flush at step 13,
+shows an end flush and a sweep flush at step 9, a threshold flush at step 12,
 the first drain (an empty job) at step 23, and at step 24 the drain of a job
 with weights, the drain of a private job and the drain of set 1. The first
 drain with a clamped bin comes at step 28. Depth 25 therefore checks only the
