@@ -65,8 +65,8 @@ Review of the plan
      - A sweep pass stalls intake for every dirty word, so a period of 1,024
        cycles cut a random 256-bin job to about 14 pixels a cycle.
      - medium
-     - The sweep is off after reset. Sweep ops take idle slots first. The
-       specification states the cost of a pass and a period that keeps the
+     - The sweep is off after reset. The specification states the cost of a
+       pass (one intake cycle per dirty word) and a period that keeps the
        target.
      - ``top-*-measure`` (``random-priv-bins`` at reset values and ``random-priv-bins-sweep``); ``top-*-hist-sweep`` and ``private-hot-sweep-*`` for short periods
    * - R8
@@ -98,8 +98,9 @@ here in the same form.
        side, which mirrors the failed job's full walk, drops them as the
        failed job's. The next job loses pixels and hangs.
      - high
-     - The next job's first read is issued only after every beat of the
-       failed job's bursts has arrived.
+     - From the error on, no read is issued until every beat of the failed
+       job's bursts has arrived. Reads of the next job issued before the error
+       are tracked as that job's.
      - ``top-*-read-error`` (errors on the first, last and random beats with the next job queued); ``fetch-error-*`` (unit, 60 long jobs); the memory model flags any read of the next job issued early
    * - S2
      - Nothing bounded the completion records. With software slow to pop, a

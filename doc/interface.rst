@@ -80,7 +80,8 @@ the small build.
   its first byte to the beat holding its last byte, in address order. A burst
   runs from its first beat to the next 256-byte boundary or the row's last
   beat, whichever comes first. Rows are read in order. Up to 32 read bursts
-  are outstanding. ``rready`` may be low at any time.
+  are outstanding. ``rready`` may be low at any time, and it follows the
+  pixel pipeline's ready within the cycle (it is not driven from a register).
 * Writes. A job's output words are written from the job's output base as one
   contiguous region, split into bursts the same way. Every byte of every beat
   is strobed, except the words of the last beat past the job's last word,
@@ -326,8 +327,10 @@ any later beat of the job. It issues no further reads for the job, and takes
 and drops the remaining beats of bursts already issued. It then reads out
 the partial bins as usual. A read whose ``arvalid`` was already high when
 the error beat was accepted still completes, as AXI requires, and its beats
-are taken and dropped. The next job's reads are issued only after every beat
-of the failed job's bursts has arrived.
+are taken and dropped. From the error on, no read is issued until every beat
+of the failed job's bursts has arrived. Reads of the next job that were
+issued before the error complete as usual, and their beats belong to that
+job.
 
 A write error marks only its own job.
 
@@ -414,7 +417,7 @@ and not 400.
 
 A private sweep runs every ``SWEEP_PERIOD`` cycles when that register is not
 0. A pass flushes each dirty private word of every lane and takes one op
-slot per dirty word. A pass uses idle slots first, and otherwise stalls
-pixel intake for one cycle a word, so it costs up to ``PRIV_BINS / 2`` cycles.
+slot per dirty word, whether or not pixels are waiting, so it stalls pixel
+intake for up to ``PRIV_BINS / 2`` cycles.
 The targets above hold with the sweep off and with a period of 4,096 cycles
 (large build) or 600 cycles (small build).
