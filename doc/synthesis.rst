@@ -8,9 +8,9 @@ relaxed to make a path fit. A path that fails is fixed in the RTL, mostly by
 adding a pipeline stage.
 
 Every result table below was measured on the RTL of release 1.0. Two units
-have changed since. csw_fetch widened its row byte and beat counts and
-dropped an unused branch of its address walker (commits ``a79e932``,
-``e26e51b`` and ``de8a7f8``), and csw_private also flushes a bin whose new
+have changed since. csw_fetch widened its row byte and beat counts, sized
+a format register by the format width and dropped an unused branch of its
+address walker (commits ``a79e932``, ``e26e51b`` and ``de8a7f8``), and csw_private also flushes a bin whose new
 value is exactly -2^22 (commit ``c152664``). Of the runs below, only the
 unit synthesis of csw_private has been repeated on the changed RTL
 (``make synth SYNTH_UNITS=csw_private`` on commit ``c152664``). It gave
