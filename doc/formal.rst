@@ -39,7 +39,11 @@ a log without the check result or the statistics, or an unknown mode fails
 the target. The result line of each task gives its mode and counts, for
 example ``PASS csw_bins.prove (prove, 13 asserts, 0 covers)``. On eight
 cores the 25 tasks of the target took about two minutes on commit
-``5444cb6``, in the run of ``.ci/run``. With the two checks, all 25 passed
+``5444cb6``, in the run of ``.ci/run``. In the run of ``.ci/run`` on commit
+``746bef6``, with a load average of about 30 from other jobs, they took
+about seven minutes, and the slowest came close to the time-out
+(``csw_joint.sums`` 292 s, ``csw_joint.reach`` 275 s and ``csw_fetch.walk``
+272 s). With the two checks, all 25 passed
 on commit ``193fcf2`` (``make formal``, six tasks at a time on a machine
 shared with other jobs, 3 minutes 8 seconds). The only Yosys warnings in
 their logs were those of the abc flow of the account task, which treats the
