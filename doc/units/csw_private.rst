@@ -144,7 +144,8 @@ Sweep and end flush
   not wait for the job's ops to leave the pipeline. Forwarding gives each
   flush the values of the ops ahead of it.
 * Measured by ``make test-private-completion-large`` and
-  ``test-private-completion-small`` on commit ``746bef6``, with every word
+  ``test-private-completion-small`` on commits ``746bef6`` and ``9613fbf``
+  (before and after the flush at -2^22), with every word
   dirty in every lane, the marker leaves 135 cycles after it arrives in the
   large build and 39 in the small build.
 
@@ -220,4 +221,5 @@ Test                            Case
 ==============================  ===============================================
 
 ``make test-private-throughput-large`` and ``test-private-throughput-small``
-measured 4,096 beats in 4,096 cycles on commit ``746bef6``.
+measured 4,096 beats in 4,096 cycles on commits ``746bef6`` and
+``9613fbf``.
