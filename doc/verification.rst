@@ -302,8 +302,64 @@ Running
 (small). The two ``random-init`` tests pass the simulator's random initial
 state option from ``tools/tools.mk`` with the same seed. ``make coverage``
 builds the same testbenches in Verilator 5.052 and runs every test there too
-(see the coverage notes). Further seeds can be tried by calling
-``dv/scripts/run_sim.sh`` with the same arguments and another seed.
+(see the coverage notes). ``make regress`` runs the random tests on further
+seeds, as described below.
+
+Seed sweep
+----------
+
+``make regress`` runs the random top-level tests on both builds over many
+seeds, outside CI. Each run is compiled and judged as in ``make test``, with
+the seed passed to the simulator, and a test named with ``-random-init`` also
+takes that seed for the random initial state of the design. The runs go
+``JOBS`` at once with seeds outermost, so a sweep cut short has run every test
+on its first seeds. Logs, results and run times are kept in
+``$(BUILD)/regress``.
+
+A run fails when the simulator exits with an error, when the testbench's
+cycle watchdog expires, when no ``CSW_TEST_RESULT PASS`` line is printed, or
+when it passes the wall-clock limit. The target then prints a table of runs,
+passes, failures and known issues for each test and build, and one line for
+every failed run with its test, build, seed and first error line. It fails
+when any run failed whose test is not in ``dv/known_issues.txt``. ``make
+regress-summary`` prints the same from the results already there.
+
+===================  ==================================  ======================
+Variable             Use                                 Default
+===================  ==================================  ======================
+``REGRESS_TESTS``    test names                          the 20 tests below
+``REGRESS_BUILDS``   builds                              ``large small``
+``SEEDS``            seeds for each test and build       20
+``SEED_START``       first seed                          1
+``REGRESS_TIMEOUT``  wall-clock limit of a run, seconds  3600
+``JOBS``             runs at once                        the number of cores
+===================  ==================================  ======================
+
+The default tests are ``hist-random``, ``hist-hazard``, ``hot-bin``,
+``write-stall``, ``spectral-random``, ``mixed``, ``read-error``,
+``write-error``, ``queue-overflow``, the six ``reset`` tests, the three
+``race`` tests, ``mixed-random-init`` and ``reset-random-init``. For example,
+
+.. code-block:: sh
+
+   make regress BUILD=build/sweep JOBS=4 SEEDS=100 SEED_START=21 \
+     REGRESS_TESTS="mixed read-error race-pop"
+
+Results of ``make regress`` on commit ``59311d6``, with seeds 1 to 20 for
+every default test on both builds (800 runs):
+
+=====================  =====  ===========  ===========
+Tests                  Seeds  Large, pass  Small, pass
+=====================  =====  ===========  ===========
+each of the 20 tests   1-20   20 of 20     20 of 20
+=====================  =====  ===========  ===========
+
+Every run passed, and no run timed out. The runs took 111 minutes of
+simulation in all, from 1 second (``write-error``, small) to 71 seconds
+(``spectral-random``) each on a loaded machine. The seed changes the
+stimulus in every test, since the cycle count of a test differed between
+seeds in every pair of test and build (13 to 20 different counts for 20
+seeds).
 
 Internal cover points
 ---------------------
