@@ -34,16 +34,18 @@ model pass two checks:
   task, and at least one ``$cover`` in a cover task. A proof with no
   assertion left in its model passes in SymbiYosys while checking nothing.
 
-A failed assertion, an elaboration error, the 300-second time-out of a task,
+A failed assertion, an elaboration error, the 600-second time-out of a task,
 a log without the check result or the statistics, or an unknown mode fails
 the target. The result line of each task gives its mode and counts, for
 example ``PASS csw_bins.prove (prove, 13 asserts, 0 covers)``. On eight
 cores the 25 tasks of the target took about two minutes on commit
 ``5444cb6``, in the run of ``.ci/run``. In the run of ``.ci/run`` on commit
 ``746bef6``, with a load average of about 30 from other jobs, they took
-about seven minutes, and the slowest came close to the time-out
-(``csw_joint.sums`` 292 s, ``csw_joint.reach`` 275 s and ``csw_fetch.walk``
-272 s). With the two checks, all 25 passed
+about seven minutes, and the slowest came close to the 300-second time-out
+that tasks had then (``csw_joint.sums`` 292 s, ``csw_joint.reach`` 275 s and
+``csw_fetch.walk`` 272 s). The time-out is now 600 seconds, so a loaded or
+two-core machine does not fail a task that would pass, and no depth changed.
+With the two checks, all 25 passed
 on commit ``193fcf2`` (``make formal``, six tasks at a time on a machine
 shared with other jobs, 3 minutes 8 seconds). The only Yosys warnings in
 their logs were those of the abc flow of the account task, which treats the
@@ -199,7 +201,7 @@ The run times were measured with ``make formal-csw_private.TASK`` on commit
 ``1fcee62``, ten tasks at once on eight cores shared with other jobs, and for
 ledgerwide on commit ``5f562a0`` alone. The deep and ledgerwide tasks run with
 ``make formal-extra``, because they came close to the 300-second time-out
-in earlier runs on busier cores (225 s and 202 s). The others are in ``make
+that every task had then, in earlier runs on busier cores (225 s and 202 s). The others are in ``make
 formal``.
 
 The pipeline, lanes, stages, tree, fifo, ledger and ledgerwide tasks hold

@@ -8,7 +8,7 @@ prove: depth 4
 reach: mode cover
 reach: depth 28
 multiclock off
-timeout 300
+timeout 600
 
 [engines]
 prove: smtbmc bitwuzla

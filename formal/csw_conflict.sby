@@ -29,7 +29,7 @@ account: depth 8
 total: mode prove
 total: depth 2
 multiclock off
-timeout 300
+timeout 600
 
 [engines]
 order: smtbmc bitwuzla

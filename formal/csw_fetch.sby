@@ -17,7 +17,7 @@ strict: depth 16
 reach: mode cover
 reach: depth 22
 multiclock off
-timeout 300
+timeout 600
 
 [engines]
 walk: smtbmc bitwuzla

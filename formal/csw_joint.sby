@@ -11,7 +11,7 @@ deep: depth 29
 reach: mode cover
 reach: depth 30
 multiclock off
-timeout 300
+timeout 600
 
 [engines]
 sums: smtbmc bitwuzla

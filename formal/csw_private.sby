@@ -35,7 +35,7 @@ deep: depth 18
 reach: mode cover
 reach: depth 20
 multiclock off
-timeout 300
+timeout 600
 
 [engines]
 pipeline: smtbmc yices
