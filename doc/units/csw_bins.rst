@@ -99,12 +99,14 @@ low part ripples while the middle and high parts are added twice, once with
 the weight and once with the weight plus one (formed in cycle 2), and the
 carry out of each part picks the next part's sum. The one-cycle loop from
 the write stage back into the add is therefore the operand AND-OR, a 16-bit
-add and two carry selects.
+add, two carry selects and the clamp compare of the sum's top two bits,
+which picks the next operand.
 
 A sum outside the 48-bit signed range is clamped to -2^47 or 2^47 - 1 and the
 set's overflow flag is set. Clamping is applied at each update, so a later
-update of the opposite sign starts from the clamped value. Markers and zero
-weights pass through without touching the RAM.
+update of the opposite sign starts from the clamped value. Markers pass
+through without touching the RAM. A zero weight is read and written back
+like any other update.
 
 Note that the set compare of the update one ahead can never decide a hit,
 because a marker always separates two jobs in one bank. We keep it so that
