@@ -52,6 +52,8 @@ module csw_fifo_checker #(
   else $error("csw_fifo: push refused while full was not held");
 
   // ORDER
+  // Entries are compared with case equality, because a partial output beat carries unknown
+  // data in its masked words.
   generate
     if (DEPTH <= MODEL_DEPTH) begin : g_model
       reg [WIDTH-1:0] contents[0:DEPTH-1];
@@ -74,7 +76,8 @@ module csw_fifo_checker #(
       end
 
       assert_order :
-      assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> pop_data == contents[head])
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pop_valid |-> pop_data === contents[head])
       else $error("csw_fifo: head data out of order");
     end else begin : g_sample
       reg                   sample_valid;
@@ -98,7 +101,7 @@ module csw_fifo_checker #(
 
       assert_order :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sample_valid && sample_ahead == 0 |-> pop_valid && pop_data == sample_data)
+          sample_valid && sample_ahead == 0 |-> pop_valid && pop_data === sample_data)
       else $error("csw_fifo: sampled entry out of order");
     end
   endgenerate

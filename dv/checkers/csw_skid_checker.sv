@@ -58,7 +58,7 @@ module csw_skid_checker #(
   else $error("csw_skid: output beat changed before it was taken");
 
   assert_order :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_data == contents[head_reg])
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> m_data === contents[head_reg])
   else $error("csw_skid: output beat out of order");
 
 endmodule
