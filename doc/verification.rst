@@ -321,8 +321,9 @@ cycle watchdog expires, when no ``CSW_TEST_RESULT PASS`` line is printed, or
 when it passes the wall-clock limit. The target then prints a table of runs,
 passes, failures and known issues for each test and build, and one line for
 every failed run with its test, build, seed and first error line. It fails
-when any run failed whose test is not in ``dv/known_issues.txt``. ``make
-regress-summary`` prints the same from the results already there.
+when a run left no result, or failed with a test that is not in
+``dv/known_issues.txt``. ``make regress-summary`` prints the same from the
+results already there.
 
 ===================  ==================================  ======================
 Variable             Use                                 Default
@@ -345,21 +346,27 @@ The default tests are ``hist-random``, ``hist-hazard``, ``hot-bin``,
    make regress BUILD=build/sweep JOBS=4 SEEDS=100 SEED_START=21 \
      REGRESS_TESTS="mixed read-error race-pop"
 
-Results of ``make regress`` on commit ``59311d6``, with seeds 1 to 20 for
-every default test on both builds (800 runs):
+Results of ``make regress`` on commit ``59311d6``, run from a clean copy of
+that commit in two calls. The first
+ran the default list with seeds 1 to 20. The second ran ``mixed``,
+``mixed-random-init``, ``read-error``, ``write-error`` and the three ``race``
+tests from ``SEED_START=21``, and was stopped after seed 116 to free the
+machine, so its summary was taken with ``make regress-summary`` over seeds 21
+to 116.
 
-=====================  =====  ===========  ===========
-Tests                  Seeds  Large, pass  Small, pass
-=====================  =====  ===========  ===========
-each of the 20 tests   1-20   20 of 20     20 of 20
-=====================  =====  ===========  ===========
+============================  ======  ==========  ==========
+Tests                         Seeds   Large       Small
+============================  ======  ==========  ==========
+the seven of the second call  1-116   116 of 116  116 of 116
+the 13 other default tests    1-20    20 of 20    20 of 20
+============================  ======  ==========  ==========
 
-Every run passed, and no run timed out. The runs took 111 minutes of
-simulation in all, from 1 second (``write-error``, small) to 71 seconds
-(``spectral-random``) each on a loaded machine. The seed changes the
-stimulus in every test, since the cycle count of a test differed between
-seeds in every pair of test and build (13 to 20 different counts for 20
-seeds).
+All 2,144 runs passed, and none was stopped by the watchdog or the wall clock.
+They took 273 minutes of simulation on a loaded machine, from 1 to 71
+seconds a run, the longest being ``spectral-random``. The seed changes the
+stimulus of every test. In the first call each test gave 13 to 20 different
+cycle counts over its 20 seeds on each build. The other top-level tests and
+the unit tests were not swept.
 
 Internal cover points
 ---------------------
