@@ -365,8 +365,15 @@ All 2,144 runs passed, and none was stopped by the watchdog or the wall clock.
 They took 273 minutes of simulation on a loaded machine, from 1 to 71
 seconds a run, the longest being ``spectral-random``. The seed changes the
 stimulus of every test. In the first call each test gave 13 to 20 different
-cycle counts over its 20 seeds on each build. The other top-level tests and
-the unit tests were not swept.
+cycle counts over its 20 seeds on each build.
+
+A third call, on commit ``3a40dea``, ran the eleven other top-level tests
+under random backpressure (``registers``, ``hist-offsets``, ``hist-tiles``,
+``hist-full-bins``, ``hist-flat``, ``hist-private``, ``hist-wrap``,
+``descriptor-reuse``, ``hist-sweep``, ``spectral-maximum`` and
+``bad-descriptors``) with seeds 1 to 10. All 220 runs passed, in 14 minutes of
+simulation. The measurement tests, ``model-spectral`` and the unit tests were
+not swept.
 
 Internal cover points
 ---------------------
