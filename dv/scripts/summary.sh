@@ -14,8 +14,6 @@ for name in "$@"; do
   file="$result_dir/$name.result"
   listed=0
   grep -qx "$name" <(grep -v '^#' "$known" 2>/dev/null | awk '{print $1}') && listed=1
-  expected=$(grep -v '^#' "$known" 2>/dev/null | awk -F'\t' -v name="$name" '$1 == name && NF == 3 {print $2}')
-  log="$result_dir/$name.log"
   if [ ! -f "$file" ]; then
     echo "FAILED $name (no result)"
     failed=$((failed + 1))
@@ -26,22 +24,15 @@ for name in "$@"; do
       echo "KNOWN ISSUE PASSES $name, take it off $known"
       known_passed=$((known_passed + 1))
     fi
-  elif [ $listed -eq 1 ] && ! grep -q '^CSW_TEST_RESULT FAIL' "$log" 2>/dev/null; then
-    # A known issue is excused only for the testbench's own verdict, not for a crash or a build error.
-    echo "FAILED $name (known issue, but no result line from the testbench)"
-    failed=$((failed + 1))
-  elif [ $listed -eq 1 ] && [ -z "$expected" ]; then
-    echo "FAILED $name (known issue without its expected error text in $known)"
-    failed=$((failed + 1))
-  elif [ $listed -eq 1 ] && { ! grep -q '^CSW_ERROR' "$log" ||
-    grep '^CSW_ERROR' "$log" | grep -q -v -F -- "$expected"; }; then
-    # Any other error, a watchdog among them, fails the run as usual.
-    echo "FAILED $name (known issue, but an error other than '$expected')"
-    grep '^CSW_ERROR' "$log" | grep -v -F -- "$expected" | head -3 | sed 's/^/    /'
-    failed=$((failed + 1))
   elif [ $listed -eq 1 ]; then
-    echo "KNOWN ISSUE $name"
-    known_failed=$((known_failed + 1))
+    # A crash, a build error, a watchdog or any other error fails the run as usual.
+    if why=$(dv/scripts/known_issue.sh "$known" "$name" "$result_dir/$name.log"); then
+      echo "KNOWN ISSUE $name"
+      known_failed=$((known_failed + 1))
+    else
+      echo "FAILED $name ($why)"
+      failed=$((failed + 1))
+    fi
   else
     echo "FAILED $name"
     failed=$((failed + 1))

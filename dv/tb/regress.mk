@@ -23,7 +23,7 @@ regress_runs := $(foreach seed,$(regress_seeds),$(foreach test,$(REGRESS_TESTS),
 regress_field = $(word $(2),$(subst ., ,$(1)))
 regress_name = top-$(call regress_field,$(1),1)-$(call regress_field,$(1),2)-seed$(call regress_field,$(1),3)
 regress_test = $(patsubst %-random-init,%,$(call regress_field,$(1),2))
-regress_known = grep -v '^\#' $(KNOWN_ISSUES) | awk '{print $$1}' | grep -qx top-$(1)-$(2)
+regress_known = dv/scripts/known_issue.sh $(KNOWN_ISSUES) top-$(1)-$(2) $(3) > /dev/null
 regress_init = $(if $(filter %-random-init,$(call regress_field,$(1),2)),\
   $(call sim_random_init,$(call regress_field,$(1),3),csw_hist_$(call regress_field,$(1),1)))
 
@@ -51,7 +51,7 @@ regress-summary:
 	      name=top-$$build-$$test-seed$$seed; \
 	      runs=$$((runs + 1)); \
 	      if grep -qs '^PASS' $(REGRESS_DIR)/$$name.result; then passed=$$((passed + 1)); \
-	      elif [ -f $(REGRESS_DIR)/$$name.result ] && $(call regress_known,$$build,$$test); then \
+	      elif [ -f $(REGRESS_DIR)/$$name.result ] && $(call regress_known,$$build,$$test,$(REGRESS_DIR)/$$name.log); then \
 	        known=$$((known + 1)); \
 	      else failed=$$((failed + 1)); fi; \
 	    done; \
@@ -63,7 +63,7 @@ regress-summary:
 	  name=top-$$build-$$test-seed$$seed; \
 	  [ -f $(REGRESS_DIR)/$$name.seconds ] && seconds=$$((seconds + $$(cat $(REGRESS_DIR)/$$name.seconds))); \
 	  grep -qs '^PASS' $(REGRESS_DIR)/$$name.result && continue; \
-	  if [ -f $(REGRESS_DIR)/$$name.result ] && $(call regress_known,$$build,$$test); then \
+	  if [ -f $(REGRESS_DIR)/$$name.result ] && $(call regress_known,$$build,$$test,$(REGRESS_DIR)/$$name.log); then \
 	    verdict="KNOWN ISSUE"; \
 	  else verdict=FAILED; status=1; fi; \
 	  cause=$$(grep -m 1 '^CSW_ERROR' $(REGRESS_DIR)/$$name.log 2>/dev/null); \
