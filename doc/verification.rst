@@ -321,8 +321,9 @@ cycle watchdog expires, when no ``CSW_TEST_RESULT PASS`` line is printed, or
 when it passes the wall-clock limit. The target then prints a table of runs,
 passes, failures and known issues for each test and build, and one line for
 every failed run with its test, build, seed and first error line. It fails
-when a run left no result, or failed with a test that is not in
-``dv/known_issues.txt``. ``make regress-summary`` prints the same from the
+when a run left no result, or failed in a way that ``dv/known_issues.txt``
+does not excuse. That list excuses a test only when every error it printed
+holds the text given there, as in ``make test``. ``make regress-summary`` prints the same from the
 results already there.
 
 ===================  ==================================  ======================
