@@ -1,5 +1,3 @@
-# Coswig-HIST build and test entry points.
-
 BUILD ?= build
 JOBS ?= $(shell nproc)
 PYTHON ?= python3
@@ -194,7 +192,7 @@ pnr-%:
 # MUTANTS
 # Deliberate test bugs from mutants/table.tsv, each applied to a copy of the repository.
 mutants:
-	@BUILD=$(BUILD) SIM_ASSERT_MESSAGE='$(SIM_ASSERT_MESSAGE)' mutants/run.sh
+	@BUILD=$(BUILD) SIM_ASSERT_MESSAGE='$(SIM_ASSERT_MESSAGE)' mutants/run.sh $(MUTANTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,8 +1,3 @@
-# Formal proofs with SymbiYosys, one run per unit and task. A run passes only
-# when SymbiYosys reports PASS; a failure, an error or a time-out fails the target.
-# The model must also pass the Yosys check with no problem (a net with two drivers
-# is one) and hold an assert for a proof or a cover for a cover task.
-
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_RUNS_PRIVATE := csw_private.pipeline csw_private.lanes csw_private.stages csw_private.tree \
   csw_private.fifo csw_private.ledger csw_private.total csw_private.job csw_private.reach

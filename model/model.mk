@@ -1,5 +1,3 @@
-# Protocol models of the private bins, run by `make model` outside CI.
-
 MODEL_DIR := $(BUILD)/model
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_THREADS := 2

@@ -1,9 +1,4 @@
 #!/usr/bin/env bash
-# Draw one-line faults for a unit and append them to the mutant table.
-# usage: mutants/draw.sh UNIT CONTROL_COUNT DATA_COUNT TEST SEED
-# Lines are drawn with shuf from the unit's RTL files; a line counts as control
-# logic when it touches valid, ready, state, count, pointer or marker signals.
-# Lines already in the table, or taken out of it, are not drawn again.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 unit=$1

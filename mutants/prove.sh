@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Prove a surviving mutant equivalent to the design with eqy (Yosys equivalence, SAT to a fixed depth).
-# usage: mutants/prove.sh ID MODULE WORK_DIR
 set -euo pipefail
 cd "$(dirname "$0")/.."
 id=$1

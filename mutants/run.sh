@@ -1,9 +1,4 @@
 #!/usr/bin/env bash
-# Apply each mutant of the table to a copy of the repository and run its test there.
-# A mutant is killed when its test reports failure (a check or the cycle watchdog).
-# A mutant that the design read refuses does not build and must leave the table.
-# A build error or a crash without a result line is no kill and fails this run.
-# usage: mutants/run.sh [ID...]   (default: every row whose unit is listed in mutants/enabled.txt)
 set -uo pipefail
 cd "$(dirname "$0")/.."
 # The simulator's own text for a failed assertion comes from the tool settings.

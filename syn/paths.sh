@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Print the worst paths of one synthesis run, one line each: slack, start, end, cell depth and arrival.
-# usage: syn/paths.sh OUT_DIR [COUNT]
 set -u
 dir=$1
 count=${2:-10}

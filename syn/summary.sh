@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Print worst slack, cell count and macro count of one synthesis run, then its worst paths.
-# Fails if a report is missing or unparsed, or if setup slack is negative.
 set -u
 dir=$1
 for report in worst_slack.rpt wns.rpt tns.rpt area.rpt timing.rpt; do

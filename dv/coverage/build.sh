@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Build one testbench under Verilator with line, branch and covergroup coverage.
-# usage: build.sh LABEL TOP OUT_DIR COMPILE_ARGS...
-#        build.sh runtime - OUT_DIR
 set -u
 label=$1
 top=$2

@@ -1,5 +1,3 @@
-# Line, branch and covergroup coverage: every test of make test, run under Verilator.
-
 COV_DIR := $(BUILD)/coverage
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_COVER_WAIVERS := dv/coverage/cover_waivers.txt

@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Merge the coverage of the passing tests and check the figures of rtl/ against the limit.
-# usage: report.sh COV_DIR EXCLUSIONS COVER_WAIVERS LIMIT TEST_NAMES...
 set -u
 out=$1
 exclusions=$2

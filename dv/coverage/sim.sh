@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# Simulator stand-in for make coverage: build the testbench under Verilator, then run it with
-# coverage on. Tests with the same compile arguments share one build.
-# usage: sim.sh COMPILE_AND_RUN_ARGS... --top TOP --seed SEED
 set -u
 : "${COV_DIR:?COV_DIR is not set}"
 

@@ -1,5 +1,3 @@
-# Gate-level runs and the equivalence check of each whole synthesized build,
-# outside continuous integration.
 GLS_BUILDS ?= large small
 GLS_TEST ?= mixed
 GLS_START_TEST ?= one-job

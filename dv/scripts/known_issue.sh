@@ -1,8 +1,4 @@
 #!/usr/bin/env bash
-# Exit 0 when the failed run of TEST, whose log is LOG, is excused by KNOWN_ISSUES: the test
-# is listed, its testbench printed its failing result, and every error holds the listed text.
-# Otherwise print why not and exit 1.
-# usage: known_issue.sh KNOWN_ISSUES TEST LOG
 set -u
 known=$1
 name=$2

@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Run one simulation and judge it by exit code and the testbench's result line.
-# usage: run_sim.sh NAME LOG_DIR SEED TOP SIMULATOR_ARGS...
 set -u
 name=$1
 log_dir=$2

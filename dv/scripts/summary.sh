@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Count test results; a failure listed as a known issue is reported but does not fail the run.
-# usage: summary.sh RESULT_DIR KNOWN_ISSUES_FILE EXPECTED_TEST_NAMES...
 set -u
 result_dir=$1
 known=$2

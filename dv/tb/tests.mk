@@ -1,5 +1,3 @@
-# Top-level tests: each name runs on both builds as top-BUILD-NAME.
-
 TOP_TB_FILES := dv/tb/csw_tb_if.sv dv/model/csw_model_pkg.sv dv/tb/csw_tb_pkg.sv \
   dv/tb/csw_tb_env.sv dv/tb/csw_tb_top.sv
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*_checker.sv)) $(sort $(wildcard dv/checkers/*_bind.sv))

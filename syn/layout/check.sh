@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Judge one layout run: no router DRC violation, every net routed, no negative setup or hold slack at WC or BC.
-# The last line printed holds the figures, or the reason none could be read.
 set -u
 dir=$1
 design=$2

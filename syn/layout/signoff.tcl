@@ -1,5 +1,3 @@
-# Routed-layout checks: setup and hold slack per corner, and signal nets left unrouted.
-# Run through the flow's run target, which sets the flow's variables.
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef

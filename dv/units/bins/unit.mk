@@ -1,5 +1,3 @@
-# Shared bin store unit tests, each scenario on both builds.
-
 BINS_SCENARIOS := forward random drain clamp reset
 BINS_FILES := +incdir+rtl/include rtl/common/csw_ram_1r1w.v $(MACRO_MODELS) \
   rtl/csw_bins_bank.v rtl/csw_bins.v dv/checkers/csw_bins_checker.sv \

@@ -1,6 +1,3 @@
-# Conflict unit tests: merge patterns, replay under backpressure, throughput, reset and full
-# queues under toggling ready, both builds.
-
 CONFLICT_FILES := +incdir+rtl/include rtl/common/csw_skid.v rtl/csw_conflict_tree.v rtl/csw_conflict_queue.v \
   rtl/csw_conflict.v dv/checkers/csw_conflict_checker.sv dv/checkers/csw_conflict_bind.sv \
   dv/checkers/csw_cover_conflict_checker.sv dv/checkers/csw_cover_conflict_bind.sv \

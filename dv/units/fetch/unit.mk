@@ -1,5 +1,3 @@
-# Fetch unit tests on both builds: random ROIs under backpressure, read errors, reset in mid-traffic, rows of up to 65,535 pixels, the group rate and the groups held.
-
 FETCH_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/csw_fetch_align.v rtl/csw_fetch.v \
   dv/checkers/csw_fetch_checker.sv dv/checkers/csw_fetch_bind.sv dv/units/fetch/tb_fetch.sv \
   dv/checkers/csw_fifo_checker.sv dv/checkers/csw_fifo_bind.sv

@@ -1,5 +1,3 @@
-# Index unit tests: histogram jobs with tile grids and spectral jobs for every even N, both builds.
-
 INDEX_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_skid.v \
   rtl/csw_index_setup.v rtl/csw_index.v dv/checkers/csw_index_checker.sv \
   dv/checkers/csw_index_bind.sv dv/checkers/csw_fifo_checker.sv dv/checkers/csw_fifo_bind.sv \

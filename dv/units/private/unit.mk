@@ -1,5 +1,3 @@
-# Unit tests of csw_private, large and small builds.
-
 PRIVATE_SOURCES := +incdir+rtl/include +incdir+dv/units/private \
   rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v \
   rtl/csw_private_tree.v rtl/csw_private_lane.v rtl/csw_private.v \

@@ -1,5 +1,3 @@
-# Register unit tests: slave access, queue, dispatch gating, checks, completion, reset, random.
-
 REGS_FILES := +incdir+rtl/include rtl/csw_regs_check.v rtl/csw_regs_done.v rtl/csw_regs_queue.v \
   rtl/csw_regs.v dv/checkers/csw_regs_checker.sv dv/checkers/csw_regs_bind.sv \
   dv/checkers/csw_regs_queue_checker.sv dv/checkers/csw_regs_queue_bind.sv dv/units/regs/csw_regs_tb.sv
