@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Prove a synthesized or routed netlist equal to its RTL with eqcheck.
-# usage: tools/equiv.sh TOP FILE_LIST NETLIST STAGES_DIR WORK_DIR [NAME=VALUE ..]
 # Only exit 0 is a pass: 1 is a difference, and 2 or more is no answer.
 # EQUIV_BUDGET_S sets the wall-clock budget in seconds (900 by default).
 set -u

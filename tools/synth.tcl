@@ -1,5 +1,3 @@
-# Synthesis of one build or one unit for ASAP7 at the slow corner, with timing and area reports.
-# usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [NAME=VALUE ..]
 # The NAME=VALUE words override parameters of TOP, so that a unit can be built
 # alone with the parameters one build gives it. A file list may hold -f, +incdir+
 # and -y lines; a -y folder is searched for modules by file name.

@@ -1,6 +1,3 @@
-# Commands of the simulator, synthesis, router and equivalence checker.
-# Everything else in the build names these through the variables below.
-
 # SIMULATION
 SIM := poppy sim
 SIM_FLAGS := --timescale 1ns/1ps
