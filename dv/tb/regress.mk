@@ -1,10 +1,4 @@
 # SEED SWEEP (outside continuous integration)
-# make regress runs each test of REGRESS_TESTS on each build of REGRESS_BUILDS
-# with seeds SEED_START to SEED_START + SEEDS - 1, JOBS at once, for example
-#   make regress BUILD=build/sweep SEEDS=50 SEED_START=101 REGRESS_TESTS="mixed race-pop"
-# A name ending in -random-init also starts every state bit of the design
-# random, from the same seed. REGRESS_TIMEOUT is the wall-clock limit of a run
-# in seconds.
 REGRESS_TESTS ?= hist-random hist-hazard hot-bin write-stall spectral-random mixed \
   read-error write-error queue-overflow reset reset-reads reset-replay reset-flush \
   reset-readout reset-init race-w1c race-pop race-push mixed-random-init reset-random-init
