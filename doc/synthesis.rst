@@ -7,17 +7,14 @@ and time at 384 MHz, a period of 2,604 ps. The shared bins use the
 relaxed to make a path fit. A path that fails is fixed in the RTL, mostly by
 adding a pipeline stage.
 
-Every result table below was measured on the RTL of release 1.0. Two units
-have changed since. csw_fetch widened its row byte and beat counts, sized
-a format register by the format width and dropped an unused branch of its
-address walker (commits ``a79e932``, ``e26e51b`` and ``de8a7f8``), and csw_private also flushes a bin whose new
-value is exactly -2^22 (commit ``c152664``). Of the runs below, only the
-unit synthesis of csw_private has been repeated on the changed RTL
-(``make synth SYNTH_UNITS=csw_private`` on commit ``c152664``). It gave
-794.2 ps of slack and 43,442 cells in the large build and 827.0 ps and
-34,012 cells in the small build. The whole-design synthesis, the layout of
-both units, the gate-level runs and the equivalence checks have not been
-run again.
+Two units have changed since release 1.0. csw_fetch widened its row byte
+and beat counts, sized a format register by the format width and dropped an
+unused branch of its address walker (commits ``a79e932``, ``e26e51b`` and
+``de8a7f8``), and csw_private also flushes a bin whose new value is exactly
+-2^22 (commit ``c152664``). The whole-design synthesis and the gate-level
+runs below were repeated on commit ``84abbf8``, which holds both changes.
+The unit and layout tables are still those of the release RTL, with the
+commits they name.
 
 Constraints
 -----------
@@ -117,25 +114,41 @@ Run                              Worst slack  Cells    Macros
 Whole design
 ------------
 
-Both builds synthesize whole and meet 2,604 ps at the slow corner, before
-any buffering by the layout. These figures were measured on commit
-``cd81442``.
+On commit ``84abbf8`` the large build meets 2,604 ps at the slow corner,
+before any buffering by the layout, and the small build misses it by
+71.2 ps, which fails ``make synth``. Both rows come from that one call of
+``make synth``. On commit ``cd81442`` both builds met the clock, with
+892.5 ps and 236,802 cells (large) and 16.3 ps and 111,218 cells (small).
 
-======  ===========  ==============  =======  ======  =================================
+======  ===========  ==============  =======  ======  ================
 Build   Worst slack  Total negative  Cells    Macros  Measured by
-======  ===========  ==============  =======  ======  =================================
-large   892.5        0               236,802  80      ``make synth SYNTH_BUILDS=large``
-small   16.3         0               111,218  16      ``make synth SYNTH_BUILDS=small``
-======  ===========  ==============  =======  ======  =================================
+======  ===========  ==============  =======  ======  ================
+large   1,058.1      0               234,631  80      ``make synth``
+small   -71.2        -2,537.7        111,352  16      ``make synth``
+======  ===========  ==============  =======  ======  ================
 
 The 80 macros of the large build are 64 for the shared bins and 16 for the
-private bins. The worst large paths start at ``m_axi_awready`` and carry the
-30% input budget of the SDC. The worst small path is the side-bin accumulate
-of csw_bins (``side_weight_reg`` to the 48-bit side bin, 43 cells). The same
-logic has 1,314.6 ps of slack when csw_bins is synthesized alone, so the
-small margin comes from the way synthesis built the add inside the whole
-build rather than from the depth of the logic. We have not looked further.
-The run of commit ``d7a6473`` left 132.0 ps on the same path.
+private bins. The worst large paths start at ``m_axi_arready`` and
+``m_axi_awready`` and carry the 30% input budget of the SDC.
+
+In the small build 73 endpoints miss the clock:
+
+* 69 in the private lanes, on the add and threshold stage (``pixel3_reg`` to
+  ``crossed3_reg`` and ``value3_reg``, 38 to 39 cells, worst -71.2 ps).
+  Synthesis built the add there as a chain of full adders, and the path
+  ends in the threshold test that selects ``value3_reg``.
+* 4 in the next row address of csw_fetch (``u_align.ptr_reg`` to
+  ``ar_next_row_reg``, worst -31.9 ps).
+
+The same private logic has 827.0 ps of slack when csw_private is synthesized
+alone in the small build (the ``csw_private.small`` run of ``make pnr`` on
+commit ``84abbf8``), so the miss comes from the way synthesis built the add
+inside the whole build rather than from the depth of the logic. On commit
+``cd81442`` no private or fetch endpoint of the small build was within
+92 ps of the clock, and the worst path was the side-bin accumulate of
+csw_bins (``side_weight_reg`` to the 48-bit side bin) with 16.3 ps. It now
+has 125.2 ps. The run of commit ``d7a6473`` left 132.0 ps on that path.
+Nothing has been changed to close the miss.
 
 Earlier runs missed the clock in three places, each fixed in the RTL:
 
@@ -154,7 +167,7 @@ Layout
 ------
 
 The layout runs unit by unit, because both builds are far past 40,000 cells
-(the large build has about 237,000, csw_conflict alone about 84,000 of them).
+(the large build has about 235,000, csw_conflict alone about 84,000 of them).
 Each unit is synthesized alone with the parameters of its build, and the 30%
 port budgets of the SDC stand in for its neighbours. One config
 (``syn/layout/config.mk``) and the SDC above serve every unit. The flow times
@@ -359,11 +372,13 @@ compares the register files at their pins.
 Results
 ~~~~~~~
 
-Both targets were run on commit ``cd81442``, after ``make synth``, with
-``make -j4 gls`` and ``make -j2 gls-equiv``. The netlists had 236,802 cells
-and 80 register files (large) and 111,218 cells and 16 register files
-(small). The first runs, on commit ``e130639``,
-gave the same cycle counts.
+Both targets were run on commit ``84abbf8``, after ``make synth``, with
+``make -j4 gls`` and ``make -j2 gls-equiv``. The netlists had 234,631 cells
+and 80 register files (large) and 111,352 cells and 16 register files
+(small). The small netlist is the one that misses the clock by 71.2 ps
+(see Whole design). These runs use zero delays, so the miss does not show
+in them. The runs on commits
+``e130639`` and ``cd81442`` gave the same cycle counts.
 
 =====  ============================  ======  ======  =============================
 Build  Run                           Result  Cycles  Details
@@ -382,9 +397,12 @@ reset cycles.
 =====  =======================  ==========  =======
 Build  Equivalence              Time        Budget
 =====  =======================  ==========  =======
-large  proved equal to the RTL  219 s       3,600 s
-small  proved equal to the RTL  75 s        3,600 s
+large  proved equal to the RTL  528 s       3,600 s
+small  proved equal to the RTL  299 s       3,600 s
 =====  =======================  ==========  =======
+
+Other jobs shared the machine during these runs, at a load average of about
+30 on eight cores. On commit ``cd81442`` the checks took 219 s and 75 s.
 
 Any other top-level test runs on the netlist in the same way, with
 ``make gls-<build>-<test> GLS_TEST=<test>``. On commit ``e130639`` the
