@@ -11,10 +11,8 @@ Two units have changed since release 1.0. csw_fetch widened its row byte
 and beat counts, sized a format register by the format width and dropped an
 unused branch of its address walker (commits ``a79e932``, ``e26e51b`` and
 ``de8a7f8``), and csw_private also flushes a bin whose new value is exactly
--2^22 (commit ``c152664``). The whole-design synthesis and the gate-level
-runs below were repeated on commit ``84abbf8``, which holds both changes.
-The unit and layout tables are still those of the release RTL, with the
-commits they name.
+-2^22 (commit ``c152664``). Every synthesis, layout and gate-level run
+below was repeated on commit ``84abbf8``, which holds both changes.
 
 Constraints
 -----------
@@ -83,24 +81,25 @@ Unit results
 Slack in ps at the slow corner. Every row comes from the unit synthesis that
 ``make pnr`` runs first (``make synth-<unit>.<build>``, the same step as
 ``make synth SYNTH_UNITS=<unit> SYNTH_BUILDS=<build>``) on commit
-``9b7a6eb``, in the call that gave the layout tables below. The full large
+``84abbf8``, in the call that gave the layout tables below. The full large
 csw_bins, which ``make pnr`` leaves out, comes from
-``make pnr-csw_bins.large`` on the same commit. The unit runs of ``make pnr``
-on commit ``305889f`` and the full large csw_bins synthesized alone on
-commit ``cd81442`` gave the same figures, and the RTL did not change
-between these commits.
+``make pnr-csw_bins.large`` on the same commit. Only csw_fetch and
+csw_private differ from the runs of commit ``9b7a6eb``, which gave 779.4 ps
+and 6,933 cells (``csw_fetch.large``), 790.3 ps and 4,139 cells
+(``csw_fetch.small``), 817.2 ps and 43,283 cells (``csw_private.large``)
+and 848.7 ps and 33,341 cells (``csw_private.small``).
 
 ===============================  ===========  =======  ======
 Run                              Worst slack  Cells    Macros
 ===============================  ===========  =======  ======
 ``csw_regs.large``               864.6        23,920   0
 ``csw_regs.small``               850.2        24,149   0
-``csw_fetch.large``              779.4        6,933    0
-``csw_fetch.small``              790.3        4,139    0
+``csw_fetch.large``              770.4        7,306    0
+``csw_fetch.small``              777.3        4,201    0
 ``csw_index.large``              1,139.0      28,580   0
 ``csw_index.small``              1,193.8      10,923   0
-``csw_private.large``            817.2        43,283   16
-``csw_private.small``            848.7        33,341   0
+``csw_private.large``            794.2        43,442   16
+``csw_private.small``            827.0        34,012   0
 ``csw_conflict.large``           1,037.0      83,690   0
 ``csw_conflict.small``           1,140.6      17,611   0
 ``csw_bins.large``               1,250.1      25,833   64
@@ -193,12 +192,12 @@ Unit          Build  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equi
 ============  =====  ========  =======  ========  =======  =====  ========  ===========
 csw_regs      large  544.45    76.78    784.88    17.10    0      0         proved
 csw_regs      small  538.60    77.98    774.99    16.84    0      0         proved
-csw_fetch     large  518.87    83.46    774.36    18.46    0      0         proved
-csw_fetch     small  611.73    84.71    817.57    19.16    0      0         proved
+csw_fetch     large  417.09    86.55    728.43    19.30    0      0         proved
+csw_fetch     small  566.56    82.24    794.78    18.35    0      0         proved
 csw_index     large  1,015.90  80.42    1,428.70  18.31    0      0         proved
 csw_index     small  1,090.28  83.00    1,464.73  18.98    0      0         proved
-csw_private   large  251.04    35.03    653.53    15.00    0      0         proved
-csw_private   small  652.39    74.86    836.99    14.39    0      0         proved
+csw_private   large  465.34    39.16    748.56    12.84    0      0         proved
+csw_private   small  543.83    77.25    789.71    16.60    0      0         proved
 csw_conflict  large  440.93    83.18    1,177.36  18.48    0      0         proved
 csw_conflict  small  788.44    82.46    1,316.31  19.03    0      0         proved
 csw_out       large  351.04    73.69    690.93    16.79    0      0         proved
@@ -206,15 +205,26 @@ csw_out       small  631.40    63.14    829.60    17.73    0      0         prov
 ============  =====  ========  =======  ========  =======  =====  ========  ===========
 
 Every row here and the first three rows of the shared bin table below come
-from one call of ``make pnr`` on commit ``9b7a6eb``, in a clean clone, with
-its defaults of four runs at once and two cores each. The 15 runs took 955 s
-on eight cores, and every one of them passed. The twelve runs that also
-passed on commit ``305889f``, with the same config but three runs at once
-(every row above but the large csw_private, and the bank alone), gave the
-same figures to the hundredth of a ps.
+from one call of ``make pnr`` on commit ``84abbf8``, in a clean clone, with
+its defaults of four runs at once and two cores each. The 15 runs took
+2,790 s on eight cores shared with other jobs, and every one of them
+passed. On commit ``9b7a6eb`` the same call took 955 s on a quiet machine.
+The eleven runs of units whose RTL did not change or changed only in
+comments (csw_regs, csw_index, csw_conflict, csw_bins and csw_out) gave the
+figures of commit ``9b7a6eb`` to the hundredth of a ps. On that commit the
+four changed runs gave:
+
+============  =====  ========  =======  ========  =======
+Unit          Build  WC setup  WC hold  BC setup  BC hold
+============  =====  ========  =======  ========  =======
+csw_fetch     large  518.87    83.46    774.36    18.46
+csw_fetch     small  611.73    84.71    817.57    19.16
+csw_private   large  251.04    35.03    653.53    15.00
+csw_private   small  652.39    74.86    836.99    14.39
+============  =====  ========  =======  ========  =======
 
 BC hold slack stays below the 20 ps repair margin in every unit, between
-8.53 and 19.16 ps. It is positive everywhere.
+8.53 and 19.30 ps. It is positive everywhere.
 
 Before the large csw_private passed, its register files were placed in
 four other ways:
@@ -282,9 +292,9 @@ Run                             Files  WC setup  WC hold  BC setup  BC hold  DRC
 ==============================  =====  ========  =======  ========  =======  =====  ========  ===========
 
 Slack is in ps. The first three rows come from ``make pnr`` on commit
-``9b7a6eb``, as above. The full unit was measured by
-``make pnr-csw_bins.large`` on commit ``f779fdb``, and again on commit
-``9b7a6eb`` with the same count. It stops before sign-off
+``84abbf8``, as above. The full unit was measured by
+``make pnr-csw_bins.large`` on commit ``84abbf8``, with the same count as on
+commits ``f779fdb`` and ``9b7a6eb``. It stops before sign-off
 timing, because extraction refuses a layout with shorts (33 of its
 violations).
 
