@@ -159,10 +159,18 @@ module csw_private_lane #(
   // magnitude when its top bit and bit T differ, or when it is exactly -2^T.
   // This holds for T <= PRIV_WIDTH - 2 and WEIGHT_WIDTH <= T + 1 (24, 22 and 17
   // at the defaults).
-  wire [VALUE_WIDTH-1:0] sum = current + {
+  wire [VALUE_WIDTH-1:0] weight = {
     {(VALUE_WIDTH - WEIGHT_WIDTH) {weight2_reg[WEIGHT_WIDTH-1]}}, weight2_reg
   };
-  wire crossed = (sum[VALUE_WIDTH-1] ^ sum[THRESHOLD_BIT]) || (sum == NEGATIVE_LIMIT);
+  wire [VALUE_WIDTH-1:0] sum = current + weight;
+
+  // The test for exactly -2^T reads the operands and not the sum, to keep it off the
+  // add's carry chain. Two operands add up to a constant exactly when their XOR with the
+  // constant equals the carries that the constant needs, shifted up by one.
+  wire [VALUE_WIDTH-2:0] limit_carries = (current[VALUE_WIDTH-2:0] & weight[VALUE_WIDTH-2:0]) |
+      ((current[VALUE_WIDTH-2:0] | weight[VALUE_WIDTH-2:0]) & ~NEGATIVE_LIMIT[VALUE_WIDTH-2:0]);
+  wire at_negative_limit = (current ^ weight ^ NEGATIVE_LIMIT) == {limit_carries, 1'b0};
+  wire crossed = (sum[VALUE_WIDTH-1] ^ sum[THRESHOLD_BIT]) || at_negative_limit;
 
   // CONTROL
   always @(posedge clk) begin
