@@ -7,12 +7,15 @@ and time at 384 MHz, a period of 2,604 ps. The shared bins use the
 relaxed to make a path fit. A path that fails is fixed in the RTL, mostly by
 adding a pipeline stage.
 
-Two units have changed since release 1.0. csw_fetch widened its row byte
-and beat counts, sized a format register by the format width and dropped an
-unused branch of its address walker (commits ``a79e932``, ``e26e51b`` and
-``de8a7f8``), and csw_private also flushes a bin whose new value is exactly
--2^22 (commit ``c152664``). Every synthesis, layout and gate-level run
-below was repeated on commit ``84abbf8``, which holds both changes.
+Two units changed in the last read of the RTL before release 1.0.
+csw_fetch widened its row byte and beat counts, sized a format register by
+the format width and dropped an unused branch of its address walker
+(commits ``a79e932``, ``e26e51b`` and ``de8a7f8``), and csw_private also
+flushes a bin whose new value is exactly -2^22 (commits ``c152664`` and
+``48518f1``). Every layout run below was repeated on commit ``84abbf8``,
+which holds the fetch change and the first private one, and the csw_private
+layouts, whole-design synthesis and gate-level runs again on ``48518f1``,
+the RTL of the release.
 
 Constraints
 -----------
@@ -87,7 +90,11 @@ csw_bins, which ``make pnr`` leaves out, comes from
 csw_private differ from the runs of commit ``9b7a6eb``, which gave 779.4 ps
 and 6,933 cells (``csw_fetch.large``), 790.3 ps and 4,139 cells
 (``csw_fetch.small``), 817.2 ps and 43,283 cells (``csw_private.large``)
-and 848.7 ps and 33,341 cells (``csw_private.small``).
+and 848.7 ps and 33,341 cells (``csw_private.small``). The two csw_private
+rows come from ``make pnr-csw_private.large`` and ``make pnr-csw_private.small``
+on commit ``48518f1``, which moved the lane's test for -2^22 onto the add's
+operands. On commit ``84abbf8`` they gave 794.2 ps and 43,442 cells (large)
+and 827.0 ps and 34,012 cells (small).
 
 ===============================  ===========  =======  ======
 Run                              Worst slack  Cells    Macros
@@ -98,8 +105,8 @@ Run                              Worst slack  Cells    Macros
 ``csw_fetch.small``              777.3        4,201    0
 ``csw_index.large``              1,139.0      28,580   0
 ``csw_index.small``              1,193.8      10,923   0
-``csw_private.large``            794.2        43,442   16
-``csw_private.small``            827.0        34,012   0
+``csw_private.large``            800.4        43,542   16
+``csw_private.small``            805.8        33,487   0
 ``csw_conflict.large``           1,037.0      83,690   0
 ``csw_conflict.small``           1,140.6      17,611   0
 ``csw_bins.large``               1,250.1      25,833   64
@@ -113,41 +120,35 @@ Run                              Worst slack  Cells    Macros
 Whole design
 ------------
 
-On commit ``84abbf8`` the large build meets 2,604 ps at the slow corner,
-before any buffering by the layout, and the small build misses it by
-71.2 ps, which fails ``make synth``. Both rows come from that one call of
-``make synth``. On commit ``cd81442`` both builds met the clock, with
-892.5 ps and 236,802 cells (large) and 16.3 ps and 111,218 cells (small).
+On commit ``48518f1`` both builds meet 2,604 ps at the slow corner, before
+any buffering by the layout. Both rows come from one call of ``make synth``.
 
 ======  ===========  ==============  =======  ======  ================
 Build   Worst slack  Total negative  Cells    Macros  Measured by
 ======  ===========  ==============  =======  ======  ================
-large   1,058.1      0               234,631  80      ``make synth``
-small   -71.2        -2,537.7        111,352  16      ``make synth``
+large   1,000.8      0               237,697  80      ``make synth``
+small   70.3         0               111,456  16      ``make synth``
 ======  ===========  ==============  =======  ======  ================
 
 The 80 macros of the large build are 64 for the shared bins and 16 for the
-private bins. The worst large paths start at ``m_axi_arready`` and
-``m_axi_awready`` and carry the 30% input budget of the SDC.
+private bins. The worst large paths start at ``m_axi_awready`` and
+``m_axi_arready`` and carry the 30% input budget of the SDC. The worst small
+path is the private lane's add stage (``word2_reg`` to ``value3_reg``, 40
+cells): the forwarding compare, the select of the stored value and the
+24-bit add, which synthesis built there as a chain of full adders.
 
-In the small build 73 endpoints miss the clock:
-
-* 69 in the private lanes, on the add and threshold stage (``pixel3_reg`` to
-  ``crossed3_reg`` and ``value3_reg``, 38 to 39 cells, worst -71.2 ps).
-  Synthesis built the add there as a chain of full adders, and the path
-  ends in the threshold test that selects ``value3_reg``.
-* 4 in the next row address of csw_fetch (``u_align.ptr_reg`` to
-  ``ar_next_row_reg``, worst -31.9 ps).
-
-The same private logic has 827.0 ps of slack when csw_private is synthesized
-alone in the small build (the ``csw_private.small`` run of ``make pnr`` on
-commit ``84abbf8``), so the miss comes from the way synthesis built the add
-inside the whole build rather than from the depth of the logic. On commit
-``cd81442`` no private or fetch endpoint of the small build was within
-92 ps of the clock, and the worst path was the side-bin accumulate of
-csw_bins (``side_weight_reg`` to the 48-bit side bin) with 16.3 ps. It now
-has 125.2 ps. The run of commit ``d7a6473`` left 132.0 ps on that path.
-Nothing has been changed to close the miss.
+On commit ``84abbf8`` the small build missed the clock by 71.2 ps
+(total -2,537.7 ps, 111,352 cells), which failed ``make synth``. 69 of its
+73 failing endpoints were in the private lanes, where the new test for a sum
+of exactly -2^22 followed that chain of full adders, and 4 were in the next
+row address of csw_fetch (``u_align.ptr_reg`` to ``ar_next_row_reg``,
+-31.9 ps). Commit ``48518f1`` makes the test on the add's operands, which
+needs no carry chain. A Yosys equivalence of the lane before and after
+(``equiv_simple`` and ``equiv_induct``) proved the two equal. On that
+commit the fetch path is no longer among the 200 worst endpoints (all above
+288 ps), which shows how much the whole-design result moves from one build
+to the next. The private and fetch units have 770 ps of slack or more
+when each unit is synthesized alone.
 
 Earlier runs missed the clock in three places, each fixed in the RTL:
 
@@ -196,16 +197,21 @@ csw_fetch     large  417.09    86.55    728.43    19.30    0      0         prov
 csw_fetch     small  566.56    82.24    794.78    18.35    0      0         proved
 csw_index     large  1,015.90  80.42    1,428.70  18.31    0      0         proved
 csw_index     small  1,090.28  83.00    1,464.73  18.98    0      0         proved
-csw_private   large  465.34    39.16    748.56    12.84    0      0         proved
-csw_private   small  543.83    77.25    789.71    16.60    0      0         proved
+csw_private   large  257.67    39.56    647.09    12.93    0      0         proved
+csw_private   small  577.57    76.87    798.59    15.48    0      0         proved
 csw_conflict  large  440.93    83.18    1,177.36  18.48    0      0         proved
 csw_conflict  small  788.44    82.46    1,316.31  19.03    0      0         proved
 csw_out       large  351.04    73.69    690.93    16.79    0      0         proved
 csw_out       small  631.40    63.14    829.60    17.73    0      0         proved
 ============  =====  ========  =======  ========  =======  =====  ========  ===========
 
-Every row here and the first three rows of the shared bin table below come
-from one call of ``make pnr`` on commit ``84abbf8``, in a clean clone, with
+The two csw_private rows come from ``make pnr-csw_private.large`` and
+``make pnr-csw_private.small`` on commit ``48518f1``, which moved the lane's
+test for -2^22 onto the add's operands, and both passed. On commit
+``84abbf8`` they had passed with 465.34, 39.16, 748.56 and 12.84 ps (large)
+and 543.83, 77.25, 789.71 and 16.60 ps (small). Every other row here and the
+first three rows of the shared bin table below come from one call of
+``make pnr`` on commit ``84abbf8``, in a clean clone, with
 its defaults of four runs at once and two cores each. The 15 runs took
 2,790 s on eight cores shared with other jobs, and every one of them
 passed. On commit ``9b7a6eb`` the same call took 955 s on a quiet machine.
@@ -382,13 +388,12 @@ compares the register files at their pins.
 Results
 ~~~~~~~
 
-Both targets were run on commit ``84abbf8``, after ``make synth``, with
-``make -j4 gls`` and ``make -j2 gls-equiv``. The netlists had 234,631 cells
-and 80 register files (large) and 111,352 cells and 16 register files
-(small). The small netlist is the one that misses the clock by 71.2 ps
-(see Whole design). These runs use zero delays, so the miss does not show
-in them. The runs on commits
-``e130639`` and ``cd81442`` gave the same cycle counts.
+Both targets were run on commit ``48518f1``, after ``make synth``, with
+``make -j4 gls`` and ``make -j2 gls-equiv``, in a clean clone. The netlists
+had 237,697 cells and 80 register files (large) and 111,456 cells and 16
+register files (small), and both meet the clock (see Whole design). The runs
+on commits ``e130639``, ``cd81442`` and ``84abbf8`` gave the same cycle
+counts.
 
 =====  ============================  ======  ======  =============================
 Build  Run                           Result  Cycles  Details
@@ -407,12 +412,13 @@ reset cycles.
 =====  =======================  ==========  =======
 Build  Equivalence              Time        Budget
 =====  =======================  ==========  =======
-large  proved equal to the RTL  528 s       3,600 s
-small  proved equal to the RTL  299 s       3,600 s
+large  proved equal to the RTL  193 s       3,600 s
+small  proved equal to the RTL  65 s        3,600 s
 =====  =======================  ==========  =======
 
-Other jobs shared the machine during these runs, at a load average of about
-30 on eight cores. On commit ``cd81442`` the checks took 219 s and 75 s.
+On commit ``84abbf8`` the same checks passed in 528 s and 299 s, with other
+jobs on the machine at a load average of about 30, and on commit
+``cd81442`` in 219 s and 75 s.
 
 Any other top-level test runs on the netlist in the same way, with
 ``make gls-<build>-<test> GLS_TEST=<test>``. On commit ``e130639`` the
