@@ -98,17 +98,19 @@ Cycle  Work
   The new value fits in 24 bits because the stored value is below 2^22 in
   magnitude and a weight below 2^16. The test flushes it when bits 23 and 22
   differ, and also when it equals -2^22 (``0xC00000``), where the two bits
-  agree. The whole value is then sent on that lane with the lane's bin, and 0
-  is written.
+  agree. That equality is tested on the two operands of the add, not on the
+  sum, so that it adds no delay after the carry chain. The whole value is
+  then sent on that lane with the lane's bin, and 0 is written.
 * **Word flush.** Both bins of word ``w`` are read in all lanes, each summed
   over the lanes by a two-stage tree of four-input adds (26 then 28 bits in
   the large build), and sent as one beat on lanes 0 and 1 with bins ``2w``
   and ``2w+1``.
 
-The unit synthesizes alone with its large-build parameters to 43,000 cells
-and 16 macros, with 794 ps of slack at 384 MHz at the slow corner before
-layout (34,000 cells and 827 ps in the small build). These figures come from
-``make synth SYNTH_UNITS=csw_private`` on commit ``c152664``. The worst
+The unit synthesizes alone with its large-build parameters to 43,500 cells
+and 16 macros, with 800 ps of slack at 384 MHz at the slow corner before
+layout (33,500 cells and 806 ps in the small build). These figures come from
+the unit synthesis of ``make pnr-csw_private.large`` and
+``make pnr-csw_private.small`` on commit ``48518f1``. The worst
 paths run from ``upd_valid`` and ``upd_marker`` through the op select, and
 no path into the stage 3 registers of a lane is among the 200 worst.
 
