@@ -48,10 +48,11 @@ per-file lists, sources annotated by ``verilator_coverage --annotate``, and
 Results
 -------
 
-The figures below are from ``make coverage`` on commit ``746bef6``, in the
-run of ``.ci/run``. The runs on commits ``cfd804f`` (163 tests on 8 cores in
-about 23 minutes, with other work on the machine) and ``5444cb6`` gave the
-same figures. In each run 162 of the 163 tests passed.
+The figures below are from ``make coverage`` on commit ``48518f1``, in the
+run of ``.ci/run``, where 168 of the 169 tests passed. On commits
+``5444cb6`` and ``746bef6``, before the fetch and private changes of the
+last RTL read, 162 of 163 tests passed and the branch figures were 868/879
+(large), 854/877 (small) and 871/879 (both), with the same line figures.
 ``top-small-measure-spectral`` failed as it does in ``make test`` (it is on
 the known-issues list), so its coverage is not counted, and the target
 passed.
@@ -59,9 +60,9 @@ passed.
 =======  ================  ==============
 Build    Lines             Branches
 =======  ================  ==============
-large    3400/3445, 98.7%  868/879, 98.7%
-small    3392/3442, 98.5%  854/877, 97.4%
-both     3402/3446, 98.7%  871/879, 99.1%
+large    3400/3445, 98.7%  866/876, 98.9%
+small    3392/3442, 98.5%  852/874, 97.5%
+both     3402/3446, 98.7%  869/876, 99.2%
 =======  ================  ==============
 
 Files below 90% in both builds together are ``csw_conflict_tree.v`` (1 of 27
@@ -143,11 +144,14 @@ three crosses of the cover modules, and none can occur, so each is waived:
 * ``race_cg.kind_offset_cross``, an end flush at offset 1 (``offset[0]``).
   The marker takes a cycle.
 
-Over both builds and all instances, 209 of the 213 points were hit and the
-four above were waived (``report.sh`` on the coverage data of the CI run on
-commit ``746bef6``).
+Over both builds and all instances, 210 of the 214 points were hit and the
+four above were waived (``make coverage`` on commit ``48518f1``, in the run
+of ``.ci/run``). The point added since commit ``746bef6`` is
+``csw_bins_formal.cover_update_addr``, the shared bin harness's cover of an
+update at each address of each bank, one label over its eight instances.
 
-Cover properties are counted per instance, and 77 of the 90 were hit. The
+Counted per instance, 79 of the 92 cover properties were hit on commit
+``48518f1``. The
 cover modules bound into the top-level design missed six in both builds:
 ``bank_ready_low_waiting``, ``lane_held_by_full_queue`` and
 ``marker_waiting_for_room`` of the conflict module, and
