@@ -74,9 +74,11 @@ The test command is `make ci`, which `.ci/run` calls. It runs:
 | `make formal` | SymbiYosys proofs at small sizes |
 | `make mutants` | the 30 deliberate test bugs, each in a copy of the repository against its test |
 
-`.ci/run` on a clean clone with an empty `HOME` took 21 minutes (1,256 s) on this
-8-core machine, on commit `5444cb6`, while layout and gate-level runs
-shared the machine.
+`.ci/run` on a clean clone with an empty `HOME` passed in 22 minutes on this
+8-core machine, on commit `48518f1`, while gate-level runs shared the
+machine. Pinned to two cores (`taskset`) on commit `9137673`, with other jobs
+on the machine, it passed in 52 minutes. Each coverage build keeps only its
+binary and log, and the build folder stayed under 0.5 GB.
 
 Outside CI:
 
@@ -87,6 +89,7 @@ Outside CI:
 | `make gls` | each build synthesized whole, then a top-level test and a start from unknown state on the netlist |
 | `make gls-equiv` | the whole synthesized builds proved equal to their RTL |
 | `make formal-extra` | proofs that do not finish within the time-out of `make formal` |
+| `make regress` | the random top-level tests over many seeds (`SEEDS`, `SEED_START`, `REGRESS_TESTS`) |
 | `make model` | protocol models of the private bins |
 | `make spectral-cases` | rewrites the spectral test cases (needs NumPy) |
 
@@ -94,7 +97,7 @@ The tools behind each target are listed in `tools/README.rst`.
 
 ## Measured results
 
-Figures from `make test` on commit `5444cb6` (the `top-<build>-measure`,
+Figures from `make test` on commit `48518f1` (the `top-<build>-measure`,
 `-measure-spectral` and `-measure-direct` tests): 256x256 random 12-bit
 pixels on bus-aligned rows, 120-cycle read and write response latency, no
 backpressure, registers at reset values. Throughput is pixels over the cycles
@@ -113,54 +116,64 @@ pixel beat accepted to the interrupt.
 | Completion latency, direct histogram over every shared bin, cycles | 1,190 | 1,225 | 1,178 | 1,226 |
 
 The 400-cycle limit of the interface specification (Performance) is for a
-job with every private entry dirty. A job that writes more output beats is bounded by the interface
-specification (Performance) at 80 cycles plus its output beats plus the
-write response latency, which the last row checks.
+job with every private entry dirty. A job that writes more output beats is
+bounded by the same section at 80 cycles plus its output beats plus the write
+response latency, which the last row checks.
 
 Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth` on commit
-`cd81442`, details in `doc/synthesis.rst`):
+`48518f1`, details in `doc/synthesis.rst`):
 
 | Build | Worst slack | Cells | Macros |
 |---|---|---|---|
-| large | +892.5 ps | 236,802 | 80 `fakeregfile_128x64` |
-| small | +16.3 ps | 111,218 | 16 `fakeregfile_128x64` |
+| large | +1,000.8 ps | 237,697 | 80 `fakeregfile_128x64` |
+| small | +70.3 ps | 111,456 | 16 `fakeregfile_128x64` |
 
-The small build's worst path is the side-bin accumulate of csw_bins, which
-keeps 1,314.6 ps of slack when the unit is synthesized alone
-(`doc/synthesis.rst` gives both runs).
+The small build's worst path is the add stage of a private lane, which
+synthesis built there as a chain of full adders. csw_private keeps 805.8 ps
+of slack when it is synthesized alone in the small build.
 
 Layout (`make pnr`, details and every figure in `doc/synthesis.rst`) runs
 unit by unit, because each build is far past 40,000 cells. Each unit is
 synthesized alone with its build's parameters and laid out from one config
 and one SDC, timed at the WC and BC corners, and its routed netlist is
-proved equal to its RTL. `make pnr` passed on commit `9b7a6eb`: all 15 runs
+proved equal to its RTL. `make pnr` passed on commit `84abbf8`: all 15 runs
 (every unit of both builds, with csw_bins of the large build at reduced size)
 route with no router violation and no unrouted net, meet setup and hold at
-both corners and are proved equal to their RTL. The least setup slack is
-251.0 ps at WC (large csw_private) and the least hold slack 8.5 ps at BC
-(csw_bins).
+both corners and are proved equal to their RTL. The two csw_private runs
+passed again on `48518f1` (`make pnr-csw_private.large` and `.small`), the
+only unit that changed after `84abbf8`. The least setup slack is 257.7 ps at
+WC (large csw_private, `48518f1`) and the least hold slack 8.5 ps at BC
+(csw_bins of 4 banks at the large bank size).
 
-Gate level (`make gls` and `make gls-equiv` on commit `cd81442`): the `mixed` test (20 jobs on both paths and
+Gate level (`make gls` and `make gls-equiv` on commit `48518f1`): the `mixed` test (20 jobs on both paths and
 both modes) passed on both netlists with the testbench's scoreboard, and
 both netlists, started from unknown state, left reset with every control
 output known and ran a job to its completion record. Each whole synthesized
-build was proved equal to its RTL (large in 219 s, small in 75 s).
+build was proved equal to its RTL (large in 193 s, small in 65 s).
 
-Proofs (`make formal` on commit `5444cb6`, described in `doc/formal.rst`):
-all 25 tasks passed in about two minutes on 8 cores. Thirteen are proofs
+Proofs (`make formal` on commit `48518f1`, in the run of `.ci/run`,
+described in `doc/formal.rst`): all 25 tasks passed. A task also fails when
+its model holds no assertion (or no cover) or fails the Yosys check.
+Thirteen are proofs
 for every state by k-induction, eight are bounded at depths of 8 to 25
 cycles, and four show by cover traces what the bounded depths reach.
 
-Coverage (`make coverage` on commit `5444cb6`, described in
-`doc/coverage.rst`): 98.7% of the lines and 99.1% of the
-branches of `rtl/` over both builds (large 98.7% and 98.7%, small 98.5% and
-97.4%), with no exclusion. 169 of 173 covergroup bins and 77 of 90 cover
-properties were hit.
+Coverage (`make coverage` on commit `48518f1`, described in
+`doc/coverage.rst`): 98.7% of the lines and 99.2% of the branches of `rtl/`
+over both builds (large 98.7% and 98.9%, small 98.5% and 97.5%), with no
+exclusion. Of the 214 cover points (covergroup bins and cover properties),
+210 were hit over both builds, and the four others are cross bins that
+cannot occur, waived with their reasons in `dv/coverage/cover_waivers.txt`.
 
-Mutants (`make mutants` on commit `5444cb6`): 27 of the 30 deliberate test bugs were caught
-by their tests, M13 was proved equivalent to the design by Yosys's SAT equivalence check of
-depth 5 (`mutants/prove.sh`), and M16 and M17 are
-waived with their reasons in `mutants/waivers.txt`.
+Mutants (`make mutants` on commit `48518f1`): 27 of the 30 deliberate test
+bugs were caught by their tests, M13 was proved equivalent to the design by
+Yosys's SAT equivalence check of depth 5 (`mutants/prove.sh`), and M16 and
+M17 are waived with their reasons in `mutants/waivers.txt`.
+
+Seed sweep (`make regress`, outside CI, described in `doc/verification.rst`):
+2,364 runs of the random and backpressure top-level tests on both builds
+passed, over seeds 1 to 116 for the mixed, error and race tests and 1 to 20
+or 1 to 10 for the others (commits `59311d6` and `3a40dea`).
 
 ## Release 1.0
 
@@ -172,6 +185,20 @@ descriptor and completion queues, the interrupt, and every error case of the
 specification. No data corruption or hang is known. The items below are
 missed targets, limits of the proofs and layouts at reduced size, and each
 names its test or run.
+
+A last read of the RTL and the seed sweep found two faults, both fixed before
+the release, each with a test that fails on the old RTL:
+
+- csw_fetch read 16-bit rows wrongly, and the job hung, when a row's end lay
+  2^17 bytes or more past the start of its first beat (WIDTH near 65,535).
+  Its row byte counts are now one bit wider (`fetch-wide-*`,
+  `top-*-hist-wide-rows`).
+- csw_private kept a bin whose new value was exactly -2^22, although its
+  magnitude had reached half range. It is now flushed (`private-threshold-*`).
+
+The same work found that the shared bin proof had held two address bits of
+bank 1 constant through a harness fault. It was fixed, and a misrouted
+address that the old proof passed now fails it (`doc/formal.rst`).
 
 Checks that were not run for this release:
 
@@ -196,8 +223,8 @@ error they print holds the text given in that list.
   large build takes 380.
 - `make pnr-csw_bins.large`: the full large csw_bins (64 register files)
   leaves 1,724 router violations at the register file pin edges (commits
-  `f779fdb` and `9b7a6eb`), after two placement changes that brought it
-  down from 2,436.
+  `f779fdb`, `9b7a6eb` and `84abbf8`), after two placement changes that
+  brought it down from 2,436.
   `make pnr` signs csw_bins off at reduced size instead: the bank alone at
   the large size and a unit of 4 banks of the large bank size, lanes and bus
   width, as `syn/layout/runs.mk` says.
@@ -227,14 +254,53 @@ error they print holds the text given in that list.
   `bank_ready` low with entries waiting, a marker waiting for room, a sweep
   pass dropped, a threshold at the end flush read, a threshold with a sweep
   flush) are hit only in the unit tests.
-- The small build's whole-design synthesis meets the clock by 16.3 ps
-  (`make synth`, commit `cd81442`), on the side-bin accumulate of csw_bins:
-  a 49-bit add and clamp in one cycle, which synthesis built there as a
-  ripple adder. Synthesized alone, csw_bins has 1,314.6 ps of slack or
-  more on every path. Layout runs unit by unit, so the whole-design form of
-  this path is never timed after placement.
+- Whole-design synthesis of the small build has little margin, and its
+  result moves by about 100 ps from one build to the next. It missed the
+  clock by 71.2 ps on commit `84abbf8` (`make synth` failed) and meets it by
+  70.3 ps on `48518f1`, with the worst paths in adds that synthesis built
+  there as chains of full adders. Each unit alone has 770 ps of slack or
+  more. Layout runs unit by unit, so no whole-design path is timed after
+  placement.
 - The completion bound of direct jobs holds for a job alone in the block
   with no write backpressure. Its 80-cycle allowance has little margin: a
   probe of 42 direct spectral jobs in the small build (a variant of
   `measure-direct`, run once on commit `914bed9` and not in the suite) took
   at most 69 cycles over the output beats and write latency.
+- The BC hold slack of every layout run is positive but under the 20 ps
+  margin that the hold repair aims for (8.5 to 19.3 ps, `make pnr`, commits
+  `84abbf8` and `48518f1`).
+- The layout check reads the worst slack of each corner, and does not check
+  that the corner timed any path. A run whose constraints time nothing would
+  show a large positive slack.
+- The fetch proofs use 4-bit image sizes, so faults that need wide rows are
+  found only in simulation (`fetch-wide-*` and `top-*-hist-wide-rows`).
+- `make formal` fails a proof whose model holds no assertion or whose Yosys
+  check finds a problem, but it does not check that a proof's assumptions can
+  all be met at once. The cover tasks show that the bounded harnesses reach
+  the states they name.
+- Private jobs with the sweep on are checked by their bin sums, and not beat
+  by beat, because the model does not follow when a sweep flush lands.
+- The FIFO checker asserts no pop on an empty FIFO only where the reader
+  looks at `pop_valid`. Pops given as commands (the index, private and output
+  context and burst FIFOs) rely on the unit checkers, and of those only the
+  fetch checker asserts it. Order in FIFOs deeper than 16 entries is checked on one sampled
+  entry at a time.
+- Items of the last read of the RTL that were left for a later release.
+  None changes a result while the memory keeps the AXI protocol.
+  - csw_out's combine latency (6 cycles) and csw_bins' 3-cycle readout delay
+    are written by hand and must agree with the combine step's depth and
+    `CSW_READOUT_LATENCY`. The data tests fail on a mismatch, and no
+    assertion checks it.
+  - csw_out_write's `bready` does not look at its response FIFO, so a slave
+    that sent a write response with no burst outstanding, against the AXI
+    protocol, could retire a job early.
+  - `m_axi_rready` follows the pixel pipeline's ready within the cycle, as
+    the specification states. There is no skid buffer on the R channel.
+  - Some widths are written as numbers (in csw_out, csw_out_combine, the
+    twiddle table's ports, csw_regs_queue's descriptor fields, csw_index's
+    sizes, and csw_conflict's slot and free widths beside its queue depth),
+    the token kinds are written out in both fetch modules, and csw_index,
+    csw_private, csw_conflict and csw_fetch_align assign registers in clocked
+    blocks without `_next` signals.
+  - The combine step's `busy` output and the `CSW_MODE_*` and
+    `CSW_FORMAT_16` defines are not used.
