@@ -145,18 +145,19 @@ only unit that changed after `84abbf8`. The least setup slack is 257.7 ps at
 WC (large csw_private, `48518f1`) and the least hold slack 8.5 ps at BC
 (csw_bins of 4 banks at the large bank size).
 
-Gate level (`make gls` and `make gls-equiv` on commit `48518f1`): the `mixed` test (20 jobs on both paths and
-both modes) passed on both netlists with the testbench's scoreboard, and
-both netlists, started from unknown state, left reset with every control
-output known and ran a job to its completion record. Each whole synthesized
+Gate level (`make gls` and `make gls-equiv` on commit `48518f1`): the
+`mixed` test (20 jobs on both paths and both modes) passed on both netlists
+with the testbench's scoreboard, and both netlists, started from unknown
+state, left reset with every control output known and ran a job to its
+completion record. Each whole synthesized
 build was proved equal to its RTL (large in 193 s, small in 65 s).
 
 Proofs (`make formal` on commit `48518f1`, in the run of `.ci/run`,
 described in `doc/formal.rst`): all 25 tasks passed. A task also fails when
 its model holds no assertion (or no cover) or fails the Yosys check.
-Thirteen are proofs
-for every state by k-induction, eight are bounded at depths of 8 to 25
-cycles, and four show by cover traces what the bounded depths reach.
+Thirteen are proofs for every state by k-induction, eight are bounded at
+depths of 8 to 25 cycles, and four show by cover traces what the bounded
+depths reach.
 
 Coverage (`make coverage` on commit `48518f1`, described in
 `doc/coverage.rst`): 98.7% of the lines and 99.2% of the branches of `rtl/`
@@ -182,11 +183,11 @@ Release 1.0 is the first release of the block. The `VERSION` register reads
 specification in both builds: histograms on the private and direct paths with
 tiles and side bins, spectral jobs with the combine step, two bin sets, the
 descriptor and completion queues, the interrupt, and every error case of the
-specification. No data corruption or hang is known. The items below are
-missed targets, limits of the proofs and layouts at reduced size, and each
-names its test or run.
+specification. No data corruption or hang is known. The known issues below
+are missed targets, limits of the proofs and layouts at reduced size, and
+weaknesses, and each names its test or run.
 
-A last read of the RTL and the seed sweep found two faults, both fixed before
+A last read of the RTL found two faults, both fixed before
 the release, each with a test that fails on the old RTL:
 
 - csw_fetch read 16-bit rows wrongly, and the job hung, when a row's end lay
