@@ -273,6 +273,9 @@ error they print holds the text given in that list.
 - The layout check reads the worst slack of each corner, and does not check
   that the corner timed any path. A run whose constraints time nothing would
   show a large positive slack.
+- `.ci/run` prints the free disk space but does not check it. A run needs
+  about 0.5 GB of build folder, and a machine with less free space would fail
+  part way through.
 - The fetch proofs use 4-bit image sizes, so faults that need wide rows are
   found only in simulation (`fetch-wide-*` and `top-*-hist-wide-rows`).
 - `make formal` fails a proof whose model holds no assertion or whose Yosys
