@@ -327,24 +327,31 @@ module tb;
     build_groups(j);
   endtask
 
-  task automatic make_throughput_job(input int j);
+  // A job without a read error, with its bursts and groups built
+  task automatic set_plain_job(input int j, input bit [1:0] format, input int width,
+                               input int height, input bit [39:0] base, input bit [23:0] stride);
     int total;
     jobs[j].empty = 1'b0;
-    jobs[j].format = 2'd2;
-    jobs[j].width = 256;
-    jobs[j].height = 256;
-    jobs[j].base = 40'h12_3456_0000;
-    jobs[j].stride = 24'd1024;
+    jobs[j].format = format;
+    jobs[j].width = width;
+    jobs[j].height = height;
+    jobs[j].base = base;
+    jobs[j].stride = stride;
     jobs[j].error_beat = -1;
     build_bursts(j, total);
     build_groups(j);
+  endtask
+
+  task automatic make_throughput_job(input int j);
+    set_plain_job(j, 2'd2, 256, 256, 40'h12_3456_0000, 24'd1024);
   endtask
 
   // Rows of up to 65,535 pixels, whose last byte can lie 2^17 bytes or more past
   // the start of the row's first beat.
   task automatic make_wide_jobs();
     int widths[3], formats[2], offsets[2];
-    int pb, first_wrap, total;
+    int pb, first_wrap;
+    bit [39:0] base;
     first_wrap = (131074 - (BUS_BYTES - 2)) / 2;
     widths = '{65535, first_wrap, first_wrap - 1};
     formats = '{3, 0};
@@ -354,33 +361,17 @@ module tb;
       offsets = '{0, BUS_BYTES - pb};
       foreach (widths[w]) begin
         foreach (offsets[o]) begin
-          jobs[job_count].empty = 1'b0;
-          jobs[job_count].format = 2'(formats[f]);
-          jobs[job_count].width = widths[w];
-          jobs[job_count].height = 2;
-          jobs[job_count].base = {2'b00, 6'($urandom), 32'($urandom)} & ~40'(BUS_BYTES - 1);
-          jobs[job_count].base = jobs[job_count].base | 40'(offsets[o]);
-          jobs[job_count].stride = 24'(widths[w] * pb);
-          jobs[job_count].error_beat = -1;
+          base = {2'b00, 6'($urandom), 32'($urandom)} & ~40'(BUS_BYTES - 1);
+          set_plain_job(job_count, 2'(formats[f]), widths[w], 2, base | 40'(offsets[o]),
+                        24'(widths[w] * pb));
           job_count++;
         end
       end
     end
 
     // 16-bit row four bytes into its beat, rows 2^17 bytes apart
-    jobs[job_count].empty = 1'b0;
-    jobs[job_count].format = 2'd3;
-    jobs[job_count].width = 65535;
-    jobs[job_count].height = 2;
-    jobs[job_count].base = 40'h12_3456_0004;
-    jobs[job_count].stride = 24'h02_0000;
-    jobs[job_count].error_beat = -1;
+    set_plain_job(job_count, 2'd3, 65535, 2, 40'h12_3456_0004, 24'h02_0000);
     job_count++;
-
-    for (int j = 0; j < job_count; j++) begin
-      build_bursts(j, total);
-      build_groups(j);
-    end
   endtask
 
   // RESET IN MID-TRAFFIC
