@@ -1,0 +1,47 @@
+// Shared constants of the Coswig-CCL block.
+`ifndef CSW_CCL_DEFS_VH
+`define CSW_CCL_DEFS_VH
+
+// COORDINATES
+`define CSW_CCL_COORD_WIDTH 12
+
+// DESCRIPTOR FIELDS
+`define CSW_CCL_VALUE_WIDTH 16
+`define CSW_CCL_AREA_WIDTH 25
+`define CSW_CCL_COUNT_WIDTH 24
+
+// CONNECTIVITY CODES
+`define CSW_CCL_CONNECT_4 1'b0
+`define CSW_CCL_CONNECT_8 1'b1
+
+// PER-ROW SUMS OF A RUN OR A CHAIN
+`define CSW_CCL_ROW_AREA_WIDTH 13
+`define CSW_CCL_ROW_SUM_X_WIDTH 23
+`define CSW_CCL_ROW_SUM_X2_WIDTH 35
+`define CSW_CCL_ROW_SUM_VALUE_WIDTH 28
+
+// BLOB RECORD FIELDS
+`define CSW_CCL_SUM_X_WIDTH 36
+`define CSW_CCL_SUM_X2_WIDTH 48
+`define CSW_CCL_SUM_XY_WIDTH 48
+`define CSW_CCL_SUM_VALUE_WIDTH 40
+`define CSW_CCL_RECORD_BYTES 64
+
+// RUN STREAM KINDS
+`define CSW_CCL_RUN_KIND_WIDTH 2
+`define CSW_CCL_RUN_RUN 2'd0
+`define CSW_CCL_RUN_ROW_END 2'd1
+`define CSW_CCL_RUN_MARKER 2'd2
+
+// STATISTICS COMMAND KINDS
+`define CSW_CCL_CMD_KIND_WIDTH 2
+`define CSW_CCL_CMD_GATHER 2'd0
+`define CSW_CCL_CMD_COMMIT 2'd1
+`define CSW_CCL_CMD_EMIT 2'd2
+`define CSW_CCL_CMD_MARKER 2'd3
+
+// WALK TIMING
+// Cycles a row's walk may spend beyond its steps and its end-of-row table work
+`define CSW_CCL_REFILL_LATENCY 16
+
+`endif
