@@ -11,7 +11,8 @@ set libs [list \
   $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  $lib_dir/fakeregfile_128x64.lib]
+  $lib_dir/fakeregfile_128x64.lib \
+  $lib_dir/fakeram7_2048x39.lib]
 read_liberty $libs
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 

@@ -19,7 +19,7 @@ GLS_SIM_FLAGS := -nospecify
 
 # DESIGN READ
 # $(call elab_design,TOP,FILE_LIST,MACRO_MODELS): no latch, loop, undriven or multiply driven net.
-elab_design = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) -f $(2)
+elab_design = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix --ours ,$(3)) -f $(2)
 
 # SYNTHESIS, LAYOUT AND EQUIVALENCE
 # $(call synth_design,TOP,FILE_LIST,SDC,OUT_DIR[,NAME=VALUE ..]): netlist and reports at the
