@@ -1,0 +1,14 @@
++incdir+rtl/include
+rtl/common/csw_fifo.v
+rtl/common/csw_skid.v
+rtl/common/csw_ram_1r1w.v
+rtl/common/csw_ram_1rw.v
+rtl/csw_fetch.v
+rtl/csw_fetch_align.v
+rtl/csw_ccl_regs.v
+rtl/csw_ccl_runs.v
+rtl/csw_ccl_walk.v
+rtl/csw_ccl_labels.v
+rtl/csw_ccl_stats.v
+rtl/csw_ccl_out.v
+rtl/csw_ccl.v
