@@ -448,6 +448,6 @@ y therefore takes at most ``R(y) + R(y-1) + max(M(y-1), M(y-2)) + L`` cycles
 when its runs are waiting and the output never stalls, where M counts the
 unions of a row (its losing labels) and ``L`` = 16 is the refill latency. A
 row is counted from the cycle after the walk ends row y - 1 to the cycle it
-ends row y. Run extraction keeps up with the bus except in rows with more
-than one run end in a group of 16 pixels: a group holding the ends of k runs
-takes ``max(1, k)`` cycles.
+ends row y. Run extraction takes one cycle a group and one more for the end
+of each row, except that a group holding the ends of k runs takes
+``max(1, k)`` cycles.
