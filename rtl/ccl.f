@@ -6,6 +6,8 @@ rtl/common/csw_ram_1rw.v
 rtl/csw_fetch.v
 rtl/csw_fetch_align.v
 rtl/csw_ccl_regs.v
+rtl/csw_ccl_runs_scan.v
+rtl/csw_ccl_runs_sums.v
 rtl/csw_ccl_runs.v
 rtl/csw_ccl_walk.v
 rtl/csw_ccl_labels.v
