@@ -27,8 +27,10 @@ module csw_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) {1'b0, count} <= FULL)
   else $error("csw_fifo: count %0d over depth %0d", count, DEPTH);
 
+  // The sampled rst_n in the antecedents keeps an attempt from starting at the edge
+  // of a one-cycle reset pulse, where disable iff already sees the released reset.
   assert_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) 1 |=> {1'b0, count} == $past(count_next))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> {1'b0, count} == $past(count_next))
   else $error("csw_fifo: count did not move by push minus pop");
 
   assert_flags :
@@ -48,7 +50,7 @@ module csw_fifo_checker #(
 
   assert_push_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid && !push_ready |=> push_valid && $stable(push_data))
+      rst_n && push_valid && !push_ready |=> push_valid && $stable(push_data))
   else $error("csw_fifo: push refused while full was not held");
 
   // ORDER

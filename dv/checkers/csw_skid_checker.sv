@@ -54,7 +54,7 @@ module csw_skid_checker #(
   // OUTPUT
   assert_output_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_valid && !m_ready |=> m_valid && $stable(m_data))
+      rst_n && m_valid && !m_ready |=> m_valid && $stable(m_data))
   else $error("csw_skid: output beat changed before it was taken");
 
   assert_order :

@@ -33,8 +33,20 @@ module csw_ram_1r1w #(
       wire [     COLUMNS*MACRO_WIDTH-1:0] padded_wmask;
       reg  [                   WIDTH-1:0] rd_data_reg;
 
+      wire [        MACRO_ADDR_WIDTH-1:0] macro_rd_addr;
+      wire [        MACRO_ADDR_WIDTH-1:0] macro_wr_addr;
+
       assign padded_wdata = {{(COLUMNS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_data};
       assign padded_wmask = {{(COLUMNS * MACRO_WIDTH - WIDTH) {1'b0}}, wr_mask};
+
+      // A depth below the macro's leaves the upper address bits at 0.
+      if (ADDR_WIDTH < MACRO_ADDR_WIDTH) begin : g_short_addr
+        assign macro_rd_addr = {{(MACRO_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, rd_addr};
+        assign macro_wr_addr = {{(MACRO_ADDR_WIDTH - ADDR_WIDTH) {1'b0}}, wr_addr};
+      end else begin : g_full_addr
+        assign macro_rd_addr = rd_addr[MACRO_ADDR_WIDTH-1:0];
+        assign macro_wr_addr = wr_addr[MACRO_ADDR_WIDTH-1:0];
+      end
 
       genvar row;
       genvar column;
@@ -54,8 +66,8 @@ module csw_ram_1r1w #(
               .wclk(clk),
               .ren_in(row_read),
               .wen_in(row_write),
-              .raddr_in(rd_addr[MACRO_ADDR_WIDTH-1:0]),
-              .waddr_in(wr_addr[MACRO_ADDR_WIDTH-1:0]),
+              .raddr_in(macro_rd_addr),
+              .waddr_in(macro_wr_addr),
               .wdata_in(padded_wdata[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wmask_in(padded_wmask[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .rdata_out(tile_rdata[(row*COLUMNS+column)*MACRO_WIDTH+:MACRO_WIDTH])
