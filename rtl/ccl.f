@@ -5,12 +5,19 @@ rtl/common/csw_ram_1r1w.v
 rtl/common/csw_ram_1rw.v
 rtl/csw_fetch.v
 rtl/csw_fetch_align.v
+rtl/csw_ccl_regs_queue.v
+rtl/csw_ccl_regs_done.v
 rtl/csw_ccl_regs.v
 rtl/csw_ccl_runs_scan.v
 rtl/csw_ccl_runs_sums.v
 rtl/csw_ccl_runs.v
+rtl/csw_ccl_walk_queue.v
+rtl/csw_ccl_walk_look.v
+rtl/csw_ccl_walk_stack.v
 rtl/csw_ccl_walk.v
+rtl/csw_ccl_labels_pool.v
 rtl/csw_ccl_labels.v
+rtl/csw_ccl_stats_terms.v
 rtl/csw_ccl_stats.v
 rtl/csw_ccl_out.v
 rtl/csw_ccl.v
