@@ -9,12 +9,14 @@ LOG_DIR := $(BUILD)/logs
 KNOWN_ISSUES := dv/known_issues.txt
 MACRO_MODELS := dv/macros/fakeregfile_128x64.v
 BUILDS := large small
+CCL_MACRO_MODELS := dv/macros/fakeregfile_128x64.v dv/macros/fakeram7_2048x39.v
 
 # Each test fragment appends its names to TESTS and defines test-NAME.
 TESTS :=
 include $(sort $(wildcard dv/units/*/unit.mk))
 include $(wildcard dv/tb/tests.mk)
 include $(wildcard dv/tb/regress.mk)
+include $(sort $(wildcard dv/ccl/*/*.mk))
 
 # Coverage, formal proofs and protocol models
 include $(wildcard dv/coverage/coverage.mk formal/formal.mk model/model.mk dv/gls/gls.mk)
@@ -54,6 +56,10 @@ lint:
 	  slang -q -f rtl/$$build.f $(MACRO_MODELS) --top csw_hist_$$build \
 	    -Wextra -Wno-unused-but-set-net || exit 1; \
 	done
+	@echo "lint verilator ccl"
+	@verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/ccl.f $(CCL_MACRO_MODELS) --top-module csw_ccl
+	@echo "lint slang ccl"
+	@slang -q -f rtl/ccl.f $(CCL_MACRO_MODELS) --top csw_ccl -Wextra -Wno-unused-but-set-net
 	@echo "lint passed"
 
 # SIMULATION
@@ -69,6 +75,8 @@ elab:
 	  echo "elab $$build"; \
 	  $(call elab_design,csw_hist_$$build,rtl/$$build.f,$(MACRO_MODELS)) || exit 1; \
 	done
+	@echo "elab ccl"
+	@$(call elab_design,csw_ccl,rtl/ccl.f,$(CCL_MACRO_MODELS))
 	@echo "elab passed"
 
 # SYNTHESIS (outside continuous integration)
@@ -87,6 +95,15 @@ SYNTH_PARAMS_csw_private := LANES SHARED_BINS PRIV_BINS
 SYNTH_PARAMS_csw_conflict := LANES SHARED_BINS BANKS
 SYNTH_PARAMS_csw_bins := LANES AXI_DATA_WIDTH SHARED_BINS BANKS
 SYNTH_PARAMS_csw_out := AXI_DATA_WIDTH SHARED_BINS
+# The CCL block has one build, named ccl for its units, for example
+#   make synth SYNTH_UNITS=csw_ccl_walk SYNTH_BUILDS=ccl
+SYNTH_VALUES_ccl := LANES=16 AXI_DATA_WIDTH=256 MAX_WIDTH=4096 MAX_HEIGHT=4096 LABELS=1024
+SYNTH_PARAMS_csw_ccl_regs := LANES AXI_DATA_WIDTH MAX_WIDTH MAX_HEIGHT LABELS
+SYNTH_PARAMS_csw_ccl_runs := LANES MAX_WIDTH
+SYNTH_PARAMS_csw_ccl_walk := MAX_WIDTH LABELS
+SYNTH_PARAMS_csw_ccl_labels := MAX_WIDTH LABELS
+SYNTH_PARAMS_csw_ccl_stats := LABELS
+SYNTH_PARAMS_csw_ccl_out := AXI_DATA_WIDTH
 synth_values = $(filter $(addsuffix =%,$(SYNTH_PARAMS_$(1))),$(SYNTH_VALUES_$(2)))
 SYNTH_RUNS := $(foreach unit,$(SYNTH_UNITS),$(addprefix synth-$(unit).,$(SYNTH_BUILDS)))
 
@@ -112,6 +129,15 @@ else
 	done; \
 	exit $$status
 endif
+
+# The CCL block whole, at its shipped parameters
+.PHONY: synth-ccl
+synth-ccl:
+	@mkdir -p $(BUILD)/synth/ccl
+	@echo "synth ccl"
+	@$(call synth_design,csw_ccl,rtl/ccl.f,$(SYNTH_SDC),$(BUILD)/synth/ccl) \
+	  || { echo "synthesis of csw_ccl failed, see $(BUILD)/synth/ccl/synth.log"; exit 1; }
+	@syn/summary.sh $(BUILD)/synth/ccl
 
 # One unit alone, in a folder of its own; its sub-modules are found by file name.
 synth-%:

@@ -13,7 +13,8 @@ results="$work/results.tsv"
 enabled() {
   local file=$1
   local unit
-  unit=$(basename "$file" .v | sed -E 's/^csw_([a-z]+).*/\1/')
+  # A CCL unit is named with its block, for example ccl_walk for csw_ccl_walk_stack.v.
+  unit=$(basename "$file" .v | sed -E 's/^csw_(ccl_[a-z]+|[a-z]+).*/\1/')
   grep -qx "$unit" mutants/enabled.txt
 }
 

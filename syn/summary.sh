@@ -8,7 +8,7 @@ slack=$(awk '$1 == "worst" && $2 == "slack" {print $3; exit}' "$dir/worst_slack.
 wns=$(awk '$1 == "wns" {print $2; exit}' "$dir/wns.rpt")
 tns=$(awk '{print $NF; exit}' "$dir/tns.rpt")
 cells=$(awk '$3 == "cells" {print $1; exit}' "$dir/area.rpt")
-macros=$(awk '$3 ~ /^fakeregfile/ {sum += $1} END {print sum + 0}' "$dir/area.rpt")
+macros=$(awk '$3 ~ /^fake(regfile|ram)/ {sum += $1} END {print sum + 0}' "$dir/area.rpt")
 # A run that timed nothing prints a word in place of a slack, which must not pass.
 number='^-?[0-9]+(\.[0-9]+)?$'
 [[ $slack =~ $number ]] || { echo "no worst slack in $dir/worst_slack.rpt (read '$slack')"; exit 1; }

@@ -3,10 +3,13 @@ COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_COVER_WAIVERS := dv/coverage/cover_waivers.txt
 COV_LIMIT := 90
 
+# The CCL block's tests join coverage once every CCL unit is covered by them, so
+# they are left out here for now.
 # The two top-level testbenches take longest to build, so a test of each starts first.
-# Both lists are expanded late, because test fragments included after this one add to TESTS.
+# The lists are expanded late, because test fragments included after this one add to TESTS.
+COV_TESTS = $(filter-out ccl-%,$(TESTS))
 COV_FIRST = $(firstword $(filter top-large-%,$(TESTS))) $(firstword $(filter top-small-%,$(TESTS)))
-COV_ORDER = $(COV_FIRST) $(filter-out $(COV_FIRST),$(TESTS))
+COV_ORDER = $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
 
 # The test targets run as in make test, with sim.sh in place of the simulator and
 # Verilator's own random initial state, so seeds, parameters and plusargs stay the same.
@@ -18,6 +21,6 @@ coverage:
 	  SIM=dv/coverage/sim.sh SIM_FLAGS= SIM_TOP=--top SIM_SEED=--seed \
 	  'sim_random_init=+verilator+rand+reset+2' $(addprefix test-,$(COV_ORDER))
 	@status=0; \
-	dv/scripts/summary.sh $(COV_DIR)/logs $(KNOWN_ISSUES) $(TESTS) || status=1; \
-	dv/coverage/report.sh $(COV_DIR) $(COV_EXCLUSIONS) $(COV_COVER_WAIVERS) $(COV_LIMIT) $(TESTS) || status=1; \
+	dv/scripts/summary.sh $(COV_DIR)/logs $(KNOWN_ISSUES) $(COV_TESTS) || status=1; \
+	dv/coverage/report.sh $(COV_DIR) $(COV_EXCLUSIONS) $(COV_COVER_WAIVERS) $(COV_LIMIT) $(COV_TESTS) || status=1; \
 	exit $$status
