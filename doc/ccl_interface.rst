@@ -407,16 +407,17 @@ Reset
 -----
 
 The block has one clock and one reset. ``rst_n`` is synchronous and active
-low, sampled at the rising edge of ``clk``. From the first edge that samples
-it low until it is sampled high again, every ``ready`` and ``valid`` output is
-low and no transfer is accepted. Outputs may show their old values in the
-cycle before that first edge. Every queued descriptor, job in flight,
+low, sampled at the rising edge of ``clk``. No transfer is accepted at an
+edge that samples it low, and from the first such edge every ``ready`` and
+``valid`` output is low while ``rst_n`` stays low. Outputs may show their old
+values in the cycle before that first edge. Every queued descriptor, job in flight,
 completion record, register and error bit is lost. AXI transactions
 outstanding when reset asserts are abandoned, because the interconnect is
 reset with the block.
 
-In the first cycle after ``rst_n`` rises the register slave accepts accesses
-and descriptors can be pushed. The block then fills its label pool and sets
+The register slave accepts accesses from the first edge that samples
+``rst_n`` high, so an access presented in the cycle in which ``rst_n`` rises
+completes at that edge, and descriptors can be pushed from then on. The block then fills its label pool and sets
 ``STATUS.INIT_DONE``, and jobs start after that.
 
 Performance
@@ -424,7 +425,7 @@ Performance
 
 Throughput is the ROI's pixels over the cycles from the first read address
 handshake to the retirement of the job, both counted, with a 120-cycle read
-and write response latency and ``awready``, ``wready`` and ``rready`` never
+and write response latency and ``arready``, ``awready`` and ``wready`` never
 held low by the memory.
 
 ==================================================================  ===========
@@ -447,7 +448,9 @@ before, one a cycle each and in parallel, and then refills its lookahead. Row
 y therefore takes at most ``R(y) + R(y-1) + max(M(y-1), M(y-2)) + L`` cycles
 when its runs are waiting and the output never stalls, where M counts the
 unions of a row (its losing labels) and ``L`` = 16 is the refill latency. A
-row is counted from the cycle after the walk ends row y - 1 to the cycle it
-ends row y. Run extraction takes one cycle a group and one more for the end
+row is counted from the cycle after the walk ends row y - 1 (for row 0, from
+the cycle its first run is offered) to the cycle it ends row y. The final
+pass after the last row has no such bound of its own, and the job's
+completion latency covers it. Run extraction takes one cycle a group and one more for the end
 of each row, except that a group holding the ends of k runs takes
 ``max(1, k)`` cycles.

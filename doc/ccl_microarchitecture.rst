@@ -42,11 +42,15 @@ Job context
 
 csw_ccl_regs dispatches one job at a time by a one-cycle ``job_push`` with
 the job's fields on the ``job_*`` wires. Fetch, runs, walk and out keep the
-fields they need in a context FIFO and assert their own ``*_job_ready`` while
-that FIFO has room. ``*_job_ready`` depends only on the unit's own FIFO
-level, never on ``job_push``. csw_ccl_regs pushes only when all four are high
-and ``INIT_DONE`` is set. A unit pops its context at the job's marker (csw_ccl_out
-at retirement).
+fields they need in a context FIFO and assert their own ``job_ready`` port
+(``fetch_job_ready``, ``runs_job_ready``, ``walk_job_ready`` and
+``out_job_ready`` at the top) while that FIFO has room and ``rst_n`` is high.
+It depends only on the unit's own FIFO level, never on ``job_push``.
+csw_ccl_regs pushes only when all four are high and ``INIT_DONE`` is set. A
+unit pops its context at the job's marker (csw_ccl_out at retirement). An
+empty job carries its descriptor's raw ``WIDTH`` and ``HEIGHT``, which may be
+0 or above the maximum, and fetch and runs pass it as a marker alone
+whatever they hold.
 
 ======================  =====  ====================================  ======================
 Field                   Width  Meaning                               Used by
@@ -103,12 +107,16 @@ Signal                 Width  Meaning
 For each row the stream holds the row's runs in column order, then one
 ``ROW_END`` (also for a row without runs). After the job's last row comes the
 ``MARKER``. After a read error, the runs that the interface specification
-calls received are sent, the row cut by the error gets no ``ROW_END``, and the
-``MARKER`` with ``run_read_error`` follows. A run is sent only when its end
+calls received are sent, a row whose every pixel was received gets its
+``ROW_END``, the row cut by the error gets none, and the ``MARKER`` with
+``run_read_error`` follows. A run is sent only when its end
 is known: its next pixel is background and valid, or the run ends at column
 ``WIDTH - 1``. The payload fields other than ``run_kind`` are don't-care on
 a ``MARKER``, and ``run_start`` to ``run_sum_value`` are don't-care on a
-``ROW_END``.
+``ROW_END``. The walk holds a ``ROW_END`` or ``MARKER`` at the head of the
+stream until its row's walk is done, so ``run_ready`` may depend on
+``run_kind`` within the cycle. It takes a row's ``ROW_END`` in the cycle of
+the row's last step or later, and no run of the next row before it.
 
 Walk and labels (csw_ccl_walk with csw_ccl_labels)
 --------------------------------------------------
@@ -176,8 +184,14 @@ Rules the two units keep:
   is high sees the replayed table.
 * ``rebuild_valid`` is sent after a job that stopped on a read error or a
   label overflow. The pool then holds every label again and both merge log
-  banks are empty when ``tables_ready`` rises. The walk sends no request and
-  takes no label while ``tables_ready`` is low.
+  banks are empty when ``tables_ready`` rises. While ``tables_ready`` is low
+  the walk drives none of ``alloc_take``, ``free_valid``, ``merge_valid``,
+  ``parent_rd_en``, ``row_end_valid`` and ``rebuild_valid``, and it never
+  requests a row end and a rebuild in the same cycle. ``row_end_ready`` and
+  ``rebuild_ready`` are high whenever the labels unit is idle.
+* Of the refill latency L of the specification, the labels unit's end-of-row
+  work takes at most 4 cycles beyond ``max(M(y), M(y-1))``, and the walk's
+  lookahead refill and restart take the rest.
 * After reset ``tables_ready`` and ``init_done`` are low until the pool holds
   every label, at most ``LABELS + 32`` cycles.
 
@@ -217,6 +231,9 @@ Commands take effect in stream order:
 * ``MARKER`` clears the accumulator and passes the job's end, with its two
   flags, to csw_ccl_out behind every record of the job.
 
+The walk may take the next job's runs once it has queued the current job's
+``MARKER`` command, so commands of two jobs can be in the stream at once.
+
 A label that is emitted and freed can come back as a new label a few steps
 later, and its ``COMMIT`` with ``cmd_fresh`` follows the ``EMIT`` in the
 stream, so in-order processing with forwarding among in-flight writes keeps
@@ -243,6 +260,8 @@ Signal                     Width  Meaning
 ``rec_sum_xy``             48     sum of x * y
 ``rec_sum_value``          40     sum of pixel values
 =========================  =====  ================================================
+
+The record fields are 0 on a marker.
 
 Retirement (csw_ccl_out to csw_ccl_regs)
 ----------------------------------------
@@ -277,4 +296,5 @@ csw_ccl_stats      statistics records, commits and emits                ``csw_cc
 csw_ccl_out        filter, counts, record writes, retirement            ``csw_ccl_out``
 =================  ===================================================  ==================
 
-Each unit's design notes are in ``doc/units``.
+Each unit has design notes of its own, named after the unit (for example
+the csw_ccl_walk design notes).
