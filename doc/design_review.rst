@@ -126,3 +126,66 @@ here in the same form.
      - low
      - The error beat also blocks a load in its own cycle.
      - ``csw_fetch.strict`` in ``make formal`` (bounded, depth 16); ``formal-sim-fetch``, which fails on any breach of the rule
+
+Review of the CCL plan
+----------------------
+
+The plan of the CCL block was reviewed in the same way before any design
+work, by a reviewer who worked masks through a model of the walk against a
+flood fill. Each row below is a case that broke the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - C1
+     - The end-of-row replay reads a parent through a two-cycle read. In an
+       8-connected mask of 4 x 13 (rows ``1000011101011``,
+       ``1110100101101``, ``1001011110000``, ``1111111110000``) row 2 logs
+       A->B and then B->C. The replay of A->B read the parent of B before
+       B->C had landed, so A resolved to the dead label B, the next row
+       pushed B and never popped it, and the blob of area 30 was never
+       written.
+     - high
+     - The replay forwards the parents of its own entries still in flight.
+       A checker asserts that the open-class stack is empty at every row
+       end.
+     - ``ccl-uf-c1`` (this mask in both connectivities, alone and inside
+       random jobs); ``ccl-labels-replay-16`` and ``ccl-labels-replay-full``
+       (unit: A->B then B->C at every spacing); the random union-find tests,
+       whose row cover counts a winner that loses later in the same row
+   * - C2
+     - Overflow was declared when an allocation found the free FIFO empty. In
+       a 4-connected checkerboard of 2 rows on a pool of 8 labels, row 1
+       frees a label and allocates one at the next step. Back to back the
+       freed label was not yet readable and the job overflowed, while a few
+       cycles of write backpressure let it pass, so the result depended on
+       timing.
+     - high
+     - A completed root is freed at the step that finds it complete and
+       counts as free from the next step. An allocation waits for a label
+       still on its way through the FIFO, and overflow is declared only when
+       every label is live. The interface specification states the rule and
+       the run count below which it cannot happen.
+     - ``ccl-uf-c2-pool8`` (2 x 16 passes, 2 x 18 overflows in row 0, with
+       and without record stalls); ``ccl-uf-c2-full`` (2 x 2,048 passes and
+       2 x 2,050 overflows on 1,024 labels); ``ccl-labels-free-8`` and
+       ``ccl-labels-exhaust-8`` (unit); ``ccl-label-overflow`` (top level, a
+       4,096-wide checkerboard)
+   * - C3
+     - The per-row cycle bound left out the release of the previous row's
+       losing labels and the refill of the lookahead. In a 512 x 512
+       8-connected checkerboard row 2 needed 255 more cycles than the bound.
+     - medium
+     - Losers are released in parallel with the replay, and the bound is
+       ``R(y) + R(y-1) + max(M(y-1), M(y-2)) + L`` with L = 16 in the
+       specification.
+     - ``ccl-uf-row-bound-c4``, ``ccl-uf-row-bound-c8``,
+       ``ccl-uf-row-bound-comb`` and ``ccl-uf-row-bound-random`` (every row
+       checked against the bound); ``ccl-measure-checkerboard`` (top level,
+       both connectivities)
