@@ -371,9 +371,9 @@ module csw_ccl_labels #(
     end
   end
 
-  assign row_end_ready = idle;
-  assign rebuild_ready = idle;
-  assign tables_ready  = idle;
+  assign row_end_ready = idle && rst_n;
+  assign rebuild_ready = idle && rst_n;
+  assign tables_ready  = idle && rst_n;
   assign init_done     = init_done_reg;
 
 endmodule

@@ -171,7 +171,7 @@ module csw_ccl_labels_pool #(
     end
   end
 
-  assign alloc_valid     = head_valid_reg;
+  assign alloc_valid     = head_valid_reg && rst_n;
   assign alloc_label     = head_label_reg;
   assign alloc_exhausted = exhausted_reg;
 

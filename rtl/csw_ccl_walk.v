@@ -276,7 +276,7 @@ module csw_ccl_walk #(
       .count(context_count)
   );
 
-  assign job_ready = context_ready;
+  assign job_ready = context_ready && rst_n;
 
   // RUN INTAKE
   // The row end and the marker stay at the head of the run stream, seen but not taken,
@@ -288,7 +288,7 @@ module csw_ccl_walk #(
   assign take_row_end = (state_reg == STATE_WALK && row_done && !end_marker_reg) ||
       state_reg == STATE_DRAIN;
   assign take_marker = final_go || drain_marker;
-  assign run_ready = run_is_run ? take_runs : run_is_row_end ? take_row_end : take_marker;
+  assign run_ready = (run_is_run ? take_runs : run_is_row_end ? take_row_end : take_marker) && rst_n;
   assign run_fire = run_valid && run_ready;
   assign run_push = run_fire && run_is_run && state_reg == STATE_WALK;
   assign run_entry = {
@@ -491,7 +491,7 @@ module csw_ccl_walk #(
       .count(cmd_count)
   );
 
-  assign cmd_valid = (cmd_count != {CMD_QUEUE_COUNT_WIDTH{1'b0}});
+  assign cmd_valid = (cmd_count != {CMD_QUEUE_COUNT_WIDTH{1'b0}}) && rst_n;
   assign {cmd_kind, cmd_label, cmd_fresh, cmd_row, cmd_xmin, cmd_xmax, cmd_area, cmd_sum_x,
           cmd_sum_x2, cmd_sum_value, cmd_read_error, cmd_label_overflow} = cmd_head;
 
@@ -548,7 +548,7 @@ module csw_ccl_walk #(
   assign lastrun_wr_label = a_label;
   assign lastrun_wr_index = a_index_reg[INDEX_WIDTH-1:0];
   assign row_end_now = (state_reg == STATE_WALK) && row_done;
-  assign row_end_valid = row_end_pending_reg || row_end_now;
+  assign row_end_valid = (row_end_pending_reg || row_end_now) && rst_n;
   assign row_end_parity = row_end_pending_reg ? row_end_parity_reg : row_reg[0];
 
   // RUN AND CHAIN STATE
@@ -675,7 +675,7 @@ module csw_ccl_walk #(
     end
   end
 
-  assign rebuild_valid = (state_reg == STATE_REBUILD) && !row_end_pending_reg && tables_ready;
+  assign rebuild_valid = (state_reg == STATE_REBUILD) && !row_end_pending_reg && tables_ready && rst_n;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -48,7 +48,8 @@ Port                     Dir   Width  Use
 =======================  ====  =====  ================================================
 
 ``row_end_ready``, ``rebuild_ready`` and ``tables_ready`` are the same
-signal, high in the idle state. A rebuild wins over a row end requested in
+signal, high in the idle state. They and ``alloc_valid`` are gated by
+``rst_n``, so they are low in every reset cycle. A rebuild wins over a row end requested in
 the same cycle, which the walk never does and the checker refuses.
 
 Storage
@@ -196,7 +197,15 @@ and asserts the following:
   ``alloc_take``, ``free_valid``, ``merge_valid``, ``row_end_valid``,
   ``rebuild_valid`` and ``parent_rd_en``. The last-run ports are not
   restricted, because the row end does not use them.
-* The outputs are quiet in reset, and ``alloc_label`` is held until taken.
+* The ready and valid outputs are low while ``rst_n`` is low, the outputs
+  stay quiet through a reset, and ``alloc_label`` is held until taken.
+
+Its cover points are ``replay_forwarded`` (a replay write that takes its
+parent from an entry still in flight, the C1 case), ``free_label_in_transit``
+(a free label that has not reached the head) and ``rebuild_taken``. Counted
+with a scratch bind over the CCL tests, the forwarding was reached by the
+union-find tests ``ccl-uf-c1`` and ``ccl-uf-random*`` and by the top-level
+tests, and the rebuild by ``ccl-uf-c2-*`` and ``ccl-read-error``.
 
 =========================  ============================================================
 Test                       Content
@@ -222,8 +231,9 @@ Test                       Content
 
 The tests print the fill time, the head stalls and the row-end overhead as
 ``CSW_MEASURE`` lines. ``make test-ccl-labels-random-16`` and the other
-random and reset tests measured a fill of ``LABELS`` cycles, at most one
-cycle without an offered label while one was free, and ``tables_ready`` low
+random and reset tests measured a fill of ``LABELS`` cycles, at most two
+cycles in a row without an offered label while one was free
+(``ccl-labels-random-16`` and ``ccl-labels-random-full``), and ``tables_ready`` low
 for at most four cycles beyond the longer of the replay and the release.
 
 Synthesis
@@ -231,6 +241,7 @@ Synthesis
 
 ``make synth SYNTH_UNITS=csw_ccl_labels SYNTH_BUILDS=ccl`` builds the unit
 alone with its shipped parameters at the slow corner, with 30% of the period
-taken by every input. It met 2,604 ps with 1,192 ps of slack, in 2,076 cells
+taken by every input. It met 2,604 ps with 1,311 ps of slack, in 2,156 cells
 and 40 register-file macros. The worst path runs from ``free_label`` through
-the push routing into the prefetch queue.
+the push routing into the head register, and the estimate gives the unit a
+shortest period of 500 ps.

@@ -53,6 +53,11 @@ Port                       Dir   Width  Use
 ``cmd_label_overflow``           to 35
 =========================  ====  =====  ================================================
 
+``job_ready``, ``run_ready``, ``cmd_valid``, ``row_end_valid`` and
+``rebuild_valid`` are gated by ``rst_n``, so they are low in every reset
+cycle. The label strobes and lookups come from the step and the lookahead
+valid bits, which are reset at the first edge, together with csw_ccl_labels.
+
 ``MAX_WIDTH`` and ``LABELS`` are the only parameters. Coordinates stay 12 bits
 for any ``MAX_WIDTH`` of 4,096 or less, and unit builds go down to
 ``MAX_WIDTH`` 16 and ``LABELS`` 8.
@@ -260,11 +265,10 @@ Timing
 ------
 
 ``make synth SYNTH_UNITS=csw_ccl_walk SYNTH_BUILDS=ccl`` at the slow corner
-gave 8,506 cells and 10 macros, with a worst slack of 829.2 ps on the port
-paths from ``alloc_label`` to ``lastrun_wr_label`` under the 30% port budgets
-of the SDC. In the synthesis estimate the longest register path, from the
-current ``a`` through the end compare and the step decision to the stack
-cache, arrives at 862 ps, against 2,604 ps. The step loop is one compare
+gave 8,572 cells and 10 macros, with a worst slack of 807.2 ps on the port
+paths from ``alloc_valid`` to ``free_valid`` and from ``alloc_label`` to
+``lastrun_wr_label`` under the 30% port budgets of the SDC. The synthesis
+estimate gives the unit a shortest period of 960 ps, against 2,604 ps. The step loop is one compare
 level of the run ends and the touch rule, the equality compares of the
 roots, and the selects of the next state.
 
@@ -278,9 +282,10 @@ Outside the committed tests we also ran ``ccl-uf-random``, ``ccl-uf-random-pool1
 ``ccl-uf-read-error``, ``ccl-uf-c2-pool8``, ``ccl-uf-stall`` and
 ``ccl-uf-reset`` on 15 seeds besides their own, a job of nested arches 249
 classes deep at ``MAX_WIDTH`` 1,024 on two seeds, and ``ccl-uf-smoke``
-built by Verilator, with no error. The random masks of the testbench reach a
-stack depth of 2 only, so the stack RAM is exercised by the directed rings
-(depth 11) and the arches.
+built by Verilator, with no error. The random masks of the union-find
+testbench reach a stack depth of 2 only. The stack RAM is exercised by the
+directed rings of ``ccl-uf-directed`` (depth 11) and by the top-level test
+``ccl-masks``, which passes a depth of 16.
 The bound checker (``dv/ccl/checkers/csw_ccl_walk_checker.sv``)
 keeps a shadow set of the open classes of the previous row and asserts the
 following:
@@ -292,7 +297,8 @@ following:
 * The stack is empty at every row end, is never popped empty or pushed full,
   takes at most one operation a step, and has its top in flops at every step.
 * ``cmd_*`` is stable while held, ``row_end_valid`` and ``rebuild_valid``
-  are held until taken, and the outputs are quiet after a reset cycle.
+  are held until taken, every ready and valid output is low while ``rst_n``
+  is low, and the label requests are quiet after a reset cycle.
 * A ``ROW_END`` is taken only at the end of its row's walk, a ``MARKER``
   only at the job's end, no run behind a seen ``ROW_END``, and every taken
   run and ``ROW_END`` belongs to the walk's row.
@@ -304,3 +310,37 @@ following:
 * No fresh run is taken while a chain accumulates.
 * The command queue, the hold FIFO and the lookahead queue never overflow,
   and no run buffer bank is written and read in one cycle.
+
+The checker also holds cover points for the cases that the tests must
+reach. Poppy does not report cover properties, so we counted the same
+conditions with a scratch bind over the 76 CCL tests (union-find, labels and
+top level) on the RTL of these notes.
+
+==========================  ===================================================  ===============================
+Cover point                 Condition                                            Reached by
+==========================  ===================================================  ===============================
+``stack_beyond_cache``      more than four stack entries, so the RAM holds some  ``ccl-uf-directed``,
+                                                                                 ``ccl-masks``
+``stack_depth_16``          16 entries or more                                   ``ccl-masks``
+``stack_pop_after_push``    a pop at the step after a push                       top-level tests
+``stack_top_in_flight``     the top entry still being read from the RAM          none
+``touched_flag_down``       a touched class ends and marks the entry below       top-level tests
+``chain_of_two_losers``     a ``COMMIT`` after two or more ``GATHER`` commands   top-level tests
+``label_reused_in_row``     a label freed and taken again in one row             ``ccl-uf-c2-*``,
+                                                                                 ``ccl-uf-random-full``,
+                                                                                 ``ccl-label-overflow``
+``alloc_waits_for_label``   a fresh step waits for a freed label on its way      none
+``label_overflow``          an allocation with every label live                  ``ccl-uf-c2-*``,
+                                                                                 ``ccl-label-overflow``
+``rebuild_taken``           a rebuild after a stopped job                        ``ccl-uf-c2-*``,
+                                                                                 ``ccl-read-error``
+==========================  ===================================================  ===============================
+
+A step never pushes and pops in one cycle, which ``stack_one_operation``
+asserts, so the pop right after a push stands for that case. We found no
+sequence that empties the cache while entries remain in the RAM. Pops at
+one a cycle leave one cached entry, and a pop waits for nothing, so
+``top_ready`` was high at every step of every test. No test stalled a fresh
+step for a label either, because a label freed into an empty pool bypasses
+the RAM and is offered in the next cycle. The labels unit tests reach the
+label in transit at the pool's own ports (its ``free_label_in_transit``).

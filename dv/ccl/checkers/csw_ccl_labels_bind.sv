@@ -39,5 +39,6 @@ bind csw_ccl_labels csw_ccl_labels_checker #(
     .take_write(take_write_reg),
     .replay_write(replay_write),
     .replay_winner(winner2_reg),
-    .replay_root(replay_root)
+    .replay_root(replay_root),
+    .replay_forward(forward1 || forward2)
 );

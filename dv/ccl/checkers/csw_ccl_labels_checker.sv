@@ -41,7 +41,8 @@ module csw_ccl_labels_checker #(
     input wire                      take_write,
     input wire                      replay_write,
     input wire [$clog2(LABELS)-1:0] replay_winner,
-    input wire [$clog2(LABELS)-1:0] replay_root
+    input wire [$clog2(LABELS)-1:0] replay_root,
+    input wire                      replay_forward
 );
 
   localparam LABEL_WIDTH = $clog2(LABELS);
@@ -111,6 +112,11 @@ module csw_ccl_labels_checker #(
   // RESET
   // Each antecedent of a property over two edges also takes the sampled rst_n, because a
   // testbench may release a one-cycle reset at the edge that samples it low.
+  outputs_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !alloc_valid && !row_end_ready && !rebuild_ready &&
+      !tables_ready)
+  else $error("csw_ccl_labels: ready or valid high while rst_n is low");
+
   quiet_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |->
       !alloc_valid && !row_end_ready && !rebuild_ready && !tables_ready && !init_done)
@@ -244,5 +250,17 @@ module csw_ccl_labels_checker #(
   one_parent_writer :
   assert property (@(posedge clk) disable iff (!rst_n) !(replay_write && take_write))
   else $error("csw_ccl_labels: replay and take write the parent table together");
+
+
+  // COVER POINTS
+  replay_forwarded :
+  cover property (@(posedge clk) disable iff (!rst_n) replay_write && replay_forward);
+
+  free_label_in_transit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tables_ready && !alloc_exhausted && !alloc_valid);
+
+  rebuild_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) rebuild_take);
 
 endmodule

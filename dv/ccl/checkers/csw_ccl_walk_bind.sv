@@ -75,5 +75,9 @@ bind csw_ccl_walk csw_ccl_walk_checker #(
     .hold_push_ready(u_look.hold_push_ready),
     .queue_count(u_look.queue_count_reg),
     .queue_push(u_look.queue_push),
-    .queue_pop(b_pop)
+    .queue_pop(b_pop),
+    .step_go(step_go),
+    .fresh(fresh),
+    .overflow(overflow_now),
+    .mark_below(step && mark_below)
 );

@@ -79,7 +79,11 @@ module csw_ccl_walk_checker #(
     input wire                                                     hold_push_ready,
     input wire [                                              3:0] queue_count,
     input wire                                                     queue_push,
-    input wire                                                     queue_pop
+    input wire                                                     queue_pop,
+    input wire                                                     step_go,
+    input wire                                                     fresh,
+    input wire                                                     overflow,
+    input wire                                                     mark_below
 );
 
   localparam LABEL_WIDTH = $clog2(LABELS);
@@ -88,6 +92,7 @@ module csw_ccl_walk_checker #(
   localparam [DEPTH_WIDTH-1:0] STACK_FULL = STACK_DEPTH[DEPTH_WIDTH-1:0];
   localparam CMD_QUEUE_DEPTH = 4;
   localparam QUEUE_DEPTH = 10;
+  localparam STACK_CACHE = 4;
 
   wire run_take = run_valid && run_ready;
   wire [LABEL_WIDTH+13+3*12+23+35+28+4:0] cmd_payload = {
@@ -117,6 +122,49 @@ module csw_ccl_walk_checker #(
       open_bits[b0_sor] <= !b0_last;
     end
   end
+
+  // SHADOW OF LABELS FREED IN THE ROW
+  reg [LABELS-1:0] freed_bits;
+
+  always @(posedge clk) begin
+    if (!rst_n || !walking || row_done) begin
+      freed_bits <= {LABELS{1'b0}};
+    end else if (free_valid) begin
+      freed_bits[free_label] <= 1'b1;
+    end
+  end
+
+  // UNIONS OF ONE CHAIN
+  // Gathers taken since the last commit, counted at the command port
+  integer gathers;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gathers <= 0;
+    end else if (cmd_valid && cmd_ready) begin
+      if (cmd_kind == `CSW_CCL_CMD_GATHER) begin
+        gathers <= gathers + 1;
+      end else begin
+        gathers <= 0;
+      end
+    end
+  end
+
+  reg pushed_reg;  // the last step pushed onto the stack
+
+  always @(posedge clk) begin
+    if (!rst_n || !walking) begin
+      pushed_reg <= 1'b0;
+    end else if (step) begin
+      pushed_reg <= stack_push;
+    end
+  end
+
+  // RESET
+  outputs_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !job_ready && !run_ready && !cmd_valid &&
+      !row_end_valid && !rebuild_valid)
+  else $error("csw_ccl_walk: ready or valid high while rst_n is low");
 
   // HANDSHAKES
   // Each antecedent also takes the sampled reset, because a testbench may release rst_n at
@@ -269,5 +317,38 @@ module csw_ccl_walk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       queue_push |-> queue_count < QUEUE_DEPTH || queue_pop)
   else $error("csw_ccl_walk: lookahead queue overflow");
+
+  // COVER POINTS
+  stack_beyond_cache :
+  cover property (@(posedge clk) disable iff (!rst_n) walking && stack_depth > STACK_CACHE);
+
+  stack_depth_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) walking && stack_depth >= 16);
+
+  stack_pop_after_push :
+  cover property (@(posedge clk) disable iff (!rst_n) step && stack_pop && pushed_reg);
+
+  stack_top_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) walking && top_valid && !top_ready);
+
+  touched_flag_down :
+  cover property (@(posedge clk) disable iff (!rst_n) step && mark_below);
+
+  chain_of_two_losers :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_ready && cmd_kind == `CSW_CCL_CMD_COMMIT && gathers >= 2);
+
+  label_reused_in_row :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_take && freed_bits[alloc_label]);
+
+  alloc_waits_for_label :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      step_go && fresh && !alloc_exhausted && !alloc_valid);
+
+  label_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) overflow);
+
+  rebuild_taken :
+  cover property (@(posedge clk) disable iff (!rst_n) rebuild_valid && rebuild_ready);
 
 endmodule
