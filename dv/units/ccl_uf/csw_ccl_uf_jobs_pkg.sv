@@ -17,6 +17,11 @@ package csw_ccl_uf_jobs_pkg;
   localparam int TEST_RESET = 11;
   localparam int TEST_STALL = 12;
   localparam int TEST_ROW_BOUND_RANDOM = 13;
+  localparam int TEST_DEEP = 14;
+  localparam int TEST_LONG_STALL = 15;
+  localparam int TEST_CUT_EVERY = 16;
+  localparam int TEST_OVERFLOW_EVERY = 17;
+  localparam int TEST_BACK_TO_BACK = 18;
 
   // RUN STREAM ENTRY
   typedef struct {

@@ -299,6 +299,9 @@ module tb;
   int gap_percent = 0;
   int epoch = 0;
   int stall_percent = 0;
+  int long_stall_min = 0;  // stall lengths of the long-stall mode, 0 when off
+  int long_stall_max = 0;
+  int ready_window_max = 1;
   bit measure_rows = 1'b0;
   string case_dir;
   string test_name;
@@ -421,10 +424,25 @@ module tb;
   // RECORDS
   initial begin : ready_driver
     int stall;
+    int window;
     stall = 0;
+    window = 0;
     forever begin
       @(posedge clk);
-      if (stall > 0) begin
+      if (long_stall_max != 0) begin
+        // Short ready windows between stalls of hundreds to thousands of cycles
+        if (stall > 0) begin
+          stall--;
+          rec_ready <= 1'b0;
+        end else if (window > 0) begin
+          window--;
+          rec_ready <= 1'b1;
+        end else begin
+          stall  = $urandom_range(long_stall_max, long_stall_min);
+          window = $urandom_range(ready_window_max, 1);
+          rec_ready <= 1'b0;
+        end
+      end else if (stall > 0) begin
         stall--;
         rec_ready <= 1'b0;
       end else if (stall_percent != 0 && $urandom_range(99) < stall_percent) begin
@@ -530,10 +548,11 @@ module tb;
 
   // PROGRESS WATCHDOG
   always @(posedge clk) begin : watchdog
+    // Cycles with rec_ready low are not counted, because the long stalls hold every stream.
     if ((run_valid && run_ready) || (cmd_valid && cmd_ready) || (rec_valid && rec_ready)
         || expect_queue.size() == 0)
       idle_cycles = 0;
-    else idle_cycles++;
+    else if (rec_ready) idle_cycles++;
     if (idle_cycles == IDLE_LIMIT) begin
       fail($sformatf("watchdog: no progress for %0d cycles in job %s", IDLE_LIMIT,
                      expect_queue[0].name));
@@ -543,6 +562,34 @@ module tb;
     if (cycle == WATCHDOG_CYCLES) begin
       fail($sformatf("watchdog: test not finished after %0d cycles", WATCHDOG_CYCLES));
       finish_test();
+    end
+  end
+
+  // BACKPRESSURE REACH
+  // A stall of 100 cycles or more counts as full when, at its end, both the command and the
+  // run stream have been held for at least FULL_STREAK cycles.
+  localparam int FULL_STREAK = 32;
+  int stall_length = 0;
+  int cmd_held = 0;
+  int run_held = 0;
+  int long_stalls = 0;
+  int full_stalls = 0;
+  int longest_stall = 0;
+
+  always @(posedge clk) begin : backpressure_monitor
+    if (!rst_n || rec_ready) begin
+      if (stall_length >= 100) begin
+        long_stalls++;
+        if (cmd_held >= FULL_STREAK && run_held >= FULL_STREAK) full_stalls++;
+      end
+      if (stall_length > longest_stall) longest_stall = stall_length;
+      stall_length = 0;
+      cmd_held = 0;
+      run_held = 0;
+    end else begin
+      stall_length++;
+      cmd_held = (cmd_valid && !cmd_ready) ? cmd_held + 1 : 0;
+      run_held = (run_valid && !run_ready) ? run_held + 1 : 0;
     end
   end
 
@@ -591,6 +638,7 @@ module tb;
   int union_hits[4];
   int completion_hits[4];
   int depth_hits[5];
+  int deepest_nesting = 0;  // most classes open at once in a previous row
   int ending_hits[8];
   int reuse_rows;
   int chained_merge_rows;
@@ -613,6 +661,7 @@ module tb;
   function automatic void sample_job_coverage(uf_job job);
     int depth[];
     int walks;
+    if (job.height == 0) return;
     job_cov.sample(job.connect8, job.model.label_overflow, job.model.read_error);
     ending_hits[{job.connect8, job.model.label_overflow, job.model.read_error}]++;
     if (job.model.read_error || job.model.label_overflow) return;
@@ -625,6 +674,7 @@ module tb;
       unions = job.model.unions[y];
       completions = job.model.completions[y];
       nesting = (y == 0) ? 0 : depth[y-1];
+      if (nesting > deepest_nesting) deepest_nesting = nesting;
       row_cov.sample(unions, completions, nesting);
       union_hits[small_bin(unions)]++;
       completion_hits[small_bin(completions)]++;
@@ -678,8 +728,9 @@ module tb;
              union_hits[1], union_hits[2], union_hits[3]);
     $display("CSW_COVER tb completions_per_row 0:%0d 1:%0d 2-7:%0d 8+:%0d",
              completion_hits[0], completion_hits[1], completion_hits[2], completion_hits[3]);
-    $display("CSW_COVER tb stack_depth 0:%0d 1:%0d 2:%0d 3-7:%0d 8+:%0d", depth_hits[0],
-             depth_hits[1], depth_hits[2], depth_hits[3], depth_hits[4]);
+    $display("CSW_COVER tb stack_depth 0:%0d 1:%0d 2:%0d 3-7:%0d 8+:%0d deepest:%0d",
+             depth_hits[0], depth_hits[1], depth_hits[2], depth_hits[3], depth_hits[4],
+             deepest_nesting);
     $display("CSW_COVER tb job_endings c4:%0d c4_read_error:%0d c4_overflow:%0d c4_both:%0d",
              ending_hits[0], ending_hits[1], ending_hits[2], ending_hits[3]);
     $display("CSW_COVER tb job_endings c8:%0d c8_read_error:%0d c8_overflow:%0d c8_both:%0d",
@@ -693,7 +744,8 @@ module tb;
   task automatic submit(uf_job job);
     job.epoch = epoch;
     job.model.labels = LABELS;
-    job.model.run();
+    // A job of no rows is a marker alone, as a bad descriptor reaches the walk.
+    if (job.height != 0) job.model.run();
     job.measure_rows = measure_rows;
     jobs_submitted++;
     push_box.put(job);
@@ -715,7 +767,11 @@ module tb;
   endtask
 
   task automatic finish_test();
+    check_goals();
     report_coverage();
+    if (long_stalls != 0)
+      $display("CSW_MEASURE tb record_stalls_over_100_cycles %0d full %0d longest %0d",
+               long_stalls, full_stalls, longest_stall);
     if (measure_rows)
       $display("CSW_MEASURE tb worst_row_slack %0d in %s", worst_slack, worst_slack_place);
     $display("CSW_MEASURE tb jobs %0d records %0d cycles %0d", jobs_checked, records_checked,

@@ -20,6 +20,11 @@ CCL_UF_SIZE_tiny := -GMAX_WIDTH=16 -GLABELS=8
 CCL_UF_SIZE_pool8 := -GMAX_WIDTH=32 -GLABELS=8
 CCL_UF_SIZE_pool16 := -GMAX_WIDTH=64 -GLABELS=16
 CCL_UF_SIZE_full := -GMAX_WIDTH=4096 -GLABELS=1024
+CCL_UF_SIZE_pool4 := -GMAX_WIDTH=32 -GLABELS=4
+CCL_UF_SIZE_pool5 := -GMAX_WIDTH=32 -GLABELS=5
+CCL_UF_SIZE_pool8-wide := -GMAX_WIDTH=64 -GLABELS=8
+CCL_UF_SIZE_pool12 := -GMAX_WIDTH=64 -GLABELS=12
+CCL_UF_SIZE_pool16-wide := -GMAX_WIDTH=128 -GLABELS=16
 
 # Test, size, seed and job count
 CCL_UF_smoke := -GTEST=0 $(CCL_UF_SIZE_unit) 101
@@ -40,10 +45,20 @@ CCL_UF_row-bound-c4 := -GTEST=7 $(CCL_UF_SIZE_full) 111
 CCL_UF_row-bound-c8 := -GTEST=8 $(CCL_UF_SIZE_full) 112
 CCL_UF_row-bound-comb := -GTEST=9 $(CCL_UF_SIZE_full) 113
 CCL_UF_row-bound-random := -GTEST=13 $(CCL_UF_SIZE_full) 118 -GJOBS=300
+CCL_UF_deep := -GTEST=14 $(CCL_UF_SIZE_full) 119 -GJOBS=40
+CCL_UF_long-stall := -GTEST=15 $(CCL_UF_SIZE_full) 120 -GJOBS=20
+CCL_UF_cut-every := -GTEST=16 $(CCL_UF_SIZE_tiny) 121
+CCL_UF_overflow-pool4 := -GTEST=17 $(CCL_UF_SIZE_pool4) 122 -GJOBS=100
+CCL_UF_overflow-pool5 := -GTEST=17 $(CCL_UF_SIZE_pool5) 126 -GJOBS=100
+CCL_UF_overflow-pool8 := -GTEST=17 $(CCL_UF_SIZE_pool8-wide) 123 -GJOBS=100
+CCL_UF_overflow-pool12 := -GTEST=17 $(CCL_UF_SIZE_pool12) 127 -GJOBS=100
+CCL_UF_overflow-pool16 := -GTEST=17 $(CCL_UF_SIZE_pool16-wide) 124 -GJOBS=100
+CCL_UF_back-to-back := -GTEST=18 $(CCL_UF_SIZE_unit) 125 -GJOBS=400
 
 CCL_UF_TESTS := $(addprefix ccl-uf-,smoke all4x4-c4 all4x4-c8 random random-full random-pool16 \
   directed c1 c2-pool8 c2-full read-error reset reset-pulse stall row-bound-c4 row-bound-c8 \
-  row-bound-comb row-bound-random)
+  row-bound-comb row-bound-random deep long-stall cut-every overflow-pool4 overflow-pool5 \
+  overflow-pool8 overflow-pool12 overflow-pool16 back-to-back)
 TESTS += $(CCL_UF_TESTS)
 
 ccl_uf_seed = $(filter-out -G%,$(CCL_UF_$(1)))
