@@ -16,6 +16,7 @@ package csw_ccl_tb_env_pkg;
     int outstanding_limit = 16;
     longint stall_limit = 400000;
     bit [1:0] irq_enable = 0;
+    int retirement_checks = 0;
     bit [31:0] staged[int];  // descriptor registers as last written
 
     function new(virtual csw_ccl_axil_if axil_vif, virtual csw_ccl_axi_if axi_vif);
@@ -256,6 +257,178 @@ package csw_ccl_tb_env_pkg;
       registers.write_okay(REG_DONE_POP, 1);
     endtask
 
+    // STATUS against the pushes and pops so far. Every field comes from one edge,
+    // so BUSY is exact even though dispatch is not seen at the ports.
+    function void check_status(bit [31:0] status, string when);
+      int pushed = scoreboard.jobs.size() - scoreboard.epoch_base;
+      int popped = scoreboard.retired - scoreboard.epoch_base;
+      int queued = desc_count(status);
+      int waiting = done_count(status);
+      int running = pushed - queued - popped - waiting;
+      if ((status & ~32'h010F_0F07) != 0 || queued > 8 || waiting > 8 ||
+          status[STATUS_DESC_FULL] != (queued == 8) || running < 0 ||
+          pushed - queued - popped > 8 || status[STATUS_BUSY] != (running > 0)) begin
+        csw_ccl_log::error(
+            $sformatf("STATUS %h %s, with %0d pushed and %0d popped", status, when, pushed, popped
+            ));
+      end
+    endfunction
+
+    // ERROR between two STATUS reads: it holds the bits of every job retired by the
+    // first read and none of a job retired after the second
+    task check_after_retirement();
+      bit [31:0] status_before;
+      bit [31:0] status_after;
+      bit [31:0] error_bits;
+      bit [4:0] lowest;
+      bit [4:0] highest;
+      int done_before;
+      int done_after;
+      retirement_checks++;
+      read_status(status_before);
+      registers.read_okay(REG_ERROR, error_bits);
+      read_status(status_after);
+      check_status(status_before, "after a retirement");
+      check_status(status_after, "after a retirement");
+      done_before = done_count(status_before);
+      done_after  = done_count(status_after);
+      if (done_after < done_before) begin
+        csw_ccl_log::error($sformatf(
+                           "DONE_COUNT fell from %0d to %0d with no pop", done_before, done_after));
+      end
+      lowest  = scoreboard.error_bits_through(scoreboard.retired + done_before);
+      highest = scoreboard.error_bits_through(scoreboard.retired + done_after);
+      if ((lowest & ~error_bits[4:0]) != 0 || (error_bits & ~32'(highest)) != 0) begin
+        csw_ccl_log::error($sformatf(
+                           "ERROR %h after %0d retirements, expected %h to %h",
+                           error_bits,
+                           scoreboard.retired - scoreboard.epoch_base,
+                           lowest,
+                           highest
+                           ));
+      end
+      // irq follows its causes by one cycle, so the second read must show them
+      if ((irq_enable[1] && lowest != 0) || (irq_enable[0] && done_before > 0)) begin
+        if (!status_after[STATUS_IRQ]) begin
+          csw_ccl_log::error($sformatf(
+                             "STATUS %h without IRQ, ERROR %h, IRQ_ENABLE %0d",
+                             status_after,
+                             error_bits,
+                             irq_enable
+                             ));
+        end
+      end
+      if (irq_enable == 2 && highest == 0 && status_before[STATUS_IRQ]) begin
+        csw_ccl_log::error($sformatf("STATUS %h with IRQ and no ERROR bit", status_before));
+      end
+      scoreboard.coverage.error_cg.sample(error_bits[4:0]);
+    endtask
+
+    task wait_done_count(int count);
+      bit [31:0] status;
+      longint started = axi.cycle;
+      int waiting = 0;
+      while (waiting < count && axi.cycle - started < stall_limit) begin
+        read_status(status);
+        waiting = done_count(status);
+      end
+      if (waiting < count) begin
+        csw_ccl_log::error($sformatf("DONE_COUNT %0d, expected %0d", waiting, count));
+      end
+    endtask
+
+    task wait_desc_count(int count);
+      bit [31:0] status;
+      longint started = axi.cycle;
+      int queued = -1;
+      while (queued != count && axi.cycle - started < 2000) begin
+        read_status(status);
+        queued = desc_count(status);
+      end
+      if (queued != count) begin
+        csw_ccl_log::error($sformatf("DESC_COUNT %0d, expected %0d", queued, count));
+      end
+    endtask
+
+    // A push whose outcome is known, because nothing can be dispatched meanwhile
+    task exact_push(csw_ccl_job job, bit kept);
+      bit [31:0] status_before;
+      bit [31:0] status_after;
+      bit [31:0] error_bits;
+      bit [1:0] response;
+      int queued_before;
+      int queued_after;
+      write_descriptor(job);
+      read_status(status_before);
+      scoreboard.add_job(job);
+      registers.write(REG_DESC_PUSH, $urandom(), 4'($urandom_range(1, 15)), response);
+      registers.read_okay(REG_ERROR, error_bits);
+      read_status(status_after);
+      queued_before = desc_count(status_before);
+      queued_after  = desc_count(status_after);
+      if (response != RESP_OKAY) csw_ccl_log::error($sformatf("push answered %0d", response));
+      if (kept) begin
+        if (error_bits[0] != scoreboard.queue_overflow_expected ||
+            queued_after != queued_before + 1) begin
+          csw_ccl_log::error($sformatf(
+                             "push onto %0d queued: ERROR %h, DESC_COUNT %0d",
+                             queued_before,
+                             error_bits,
+                             queued_after
+                             ));
+        end
+      end else begin
+        scoreboard.remove_last_job();
+        scoreboard.queue_overflow_expected = 1;
+        scoreboard.coverage.event_cg.sample(EVENT_QUEUE_OVERFLOW, error_bits[4:0]);
+        if (!error_bits[0] || queued_after != 8 || queued_before != 8) begin
+          csw_ccl_log::error($sformatf(
+                             "push onto %0d queued: ERROR %h, DESC_COUNT %0d, expected a drop",
+                             queued_before,
+                             error_bits,
+                             queued_after
+                             ));
+        end
+      end
+      check_status(status_after, "after a push");
+    endtask
+
+    // Eight jobs retire and stay unpopped, so every completion entry is held and
+    // dispatch stops. Eight pushes then fill the queue and the next extra are dropped.
+    // One pop lets one job through, so one push fits again.
+    task overflow_queue(int extra);
+      csw_ccl_job holders[$];
+      bit fg[];
+      bit [31:0] error_bits;
+      wait_init_done();
+      for (int i = 0; i < 8; i++) begin
+        random_blobs(32, 4, 30, fg);
+        holders.push_back(mask_job(i % 4, i % 2, 32, 4, fg, "holder"));
+        push(holders[i]);
+      end
+      wait_done_count(8);
+      wait_desc_count(0);
+      for (int i = 0; i < 8 + extra; i++) begin
+        random_blobs(48, 6, 30, fg);
+        exact_push(mask_job($urandom_range(0, 3), $urandom_range(0, 1), 48, 6, fg, "queued"),
+                   i < 8);
+        // A cleared bit must stay clear until the next drop
+        if (i >= 8 && i % 2 == 1) begin
+          registers.write_okay(REG_ERROR, 1);
+          scoreboard.queue_overflow_expected = 0;
+          registers.read_okay(REG_ERROR, error_bits);
+          if (error_bits[0]) csw_ccl_log::error("QUEUE_OVERFLOW stays set after its W1C");
+        end
+      end
+      pop_record();
+      check_after_retirement();
+      wait_desc_count(7);
+      random_blobs(48, 6, 30, fg);
+      exact_push(mask_job(0, 1, 48, 6, fg, "queued after a pop"), 1);
+      exact_push(mask_job(0, 1, 48, 6, fg, "dropped after a pop"), 0);
+      drain(7 + 9);
+    endtask
+
     // Push while the queue has room, pop records as they retire
     task run_jobs(csw_ccl_job jobs[$]);
       int pushed = 0;
@@ -271,6 +444,7 @@ package csw_ccl_tb_env_pkg;
           for (int i = 0; i < done_count(status); i++) begin
             pop_record();
             popped++;
+            check_after_retirement();
           end
           quiet_since = axi.cycle;
           continue;
@@ -332,9 +506,11 @@ package csw_ccl_tb_env_pkg;
       registers.expect_value(REG_DONE_FILTERED, 0, "DONE_FILTERED with no record waiting");
       scoreboard.check_all_traffic_seen();
       registers.read_okay(REG_ERROR, error_bits);
-      if (error_bits != 32'(scoreboard.expected_error_bits())) begin
-        csw_ccl_log::error($sformatf(
-                           "ERROR %h, expected %h", error_bits, scoreboard.expected_error_bits()));
+      if (error_bits != 32'(scoreboard.error_bits_through(scoreboard.retired))) begin
+        csw_ccl_log::error(
+            $sformatf(
+            "ERROR %h, expected %h", error_bits, scoreboard.error_bits_through(scoreboard.retired)
+            ));
       end
       registers.write_okay(REG_ERROR, 32'h1F);
       registers.read_okay(REG_ERROR, error_bits);
@@ -680,6 +856,30 @@ package csw_ccl_tb_env_pkg;
         end
         run_jobs(jobs);
       end
+
+      axi.set_random(0);
+      capacity_in_burst();
+      axi.set_random(1);
+      capacity_in_burst();
+    endtask
+
+    // Bars of one to three rows that all end on the last row, so their records
+    // leave together after the last row and a capacity can cut a burst short
+    task capacity_in_burst();
+      csw_ccl_job jobs[$];
+      bit fg[];
+      int capacities[$] = '{1, 2, 3, 5, 6, 7, 9, 31, 33};
+      fg = new[66 * 3];
+      for (int x = 0; x < 66; x += 2) begin
+        for (int y = 2 - (x / 2) % 3; y < 3; y++) fg[y*66+x] = 1;
+      end
+      foreach (capacities[i]) begin
+        csw_ccl_job job = mask_job(i % 4, i % 2, 66, 3, fg, "capacity inside a burst");
+        job.capacity = 24'(capacities[i]);
+        if (i % 3 == 2) job.min_area = 2;
+        jobs.push_back(job);
+      end
+      run_jobs(jobs);
     endtask
 
     function void place_destination(csw_ccl_job job);
@@ -723,52 +923,9 @@ package csw_ccl_tb_env_pkg;
       irq_on_error();
     endtask
 
-    // Pushes past a full queue are dropped. Each push is judged by the queue it met.
     task test_queue_overflow();
       csw_ccl_job jobs[$];
-      csw_ccl_job kept[$];
-      int dropped = 0;
-      bit fg[];
-      wait_init_done();
-      random_blobs(1024, 96, 20, fg);
-      jobs.push_back(mask_job(0, 1, 1024, 96, fg, "long"));
-      for (int i = 0; i < 19; i++) begin
-        random_blobs(32, 4, 30, fg);
-        jobs.push_back(mask_job(0, 0, 32, 4, fg, "short"));
-      end
-      foreach (jobs[i]) begin
-        bit [31:0] status;
-        bit [31:0] error_bits;
-        bit [ 1:0] response;
-        write_descriptor(jobs[i]);
-        read_status(status);
-        scoreboard.add_job(jobs[i]);
-        registers.write(REG_DESC_PUSH, 1, 4'hF, response);
-        registers.read_okay(REG_ERROR, error_bits);
-        if (error_bits[0]) begin
-          scoreboard.remove_last_job();
-          dropped++;
-          registers.write_okay(REG_ERROR, 1);
-          if (desc_count(status) < 8) begin
-            csw_ccl_log::error(
-                $sformatf("push %0d dropped with %0d queued before it", i, desc_count(status)));
-          end
-        end else begin
-          kept.push_back(jobs[i]);
-        end
-        if (i == 17) begin
-          read_status(status);
-          if (!status[STATUS_DESC_FULL] || desc_count(status) != 8) begin
-            csw_ccl_log::error($sformatf("STATUS %h after 18 pushes, expected a full queue", status
-                               ));
-          end
-        end
-      end
-      $display("CSW_INFO %0d of %0d pushes dropped", dropped, jobs.size());
-      if (dropped < 20 - 16) csw_ccl_log::error($sformatf("only %0d pushes dropped", dropped));
-      drain(kept.size());
-      scoreboard.error_base = scoreboard.retired;
-      jobs.delete();
+      overflow_queue(6);
       jobs.push_back(random_job());
       run_jobs(jobs);
     endtask
@@ -783,6 +940,7 @@ package csw_ccl_tb_env_pkg;
         for (int i = 0; i < done_count(status); i++) begin
           pop_record();
           popped++;
+          check_after_retirement();
           quiet_since = axi.cycle;
         end
         repeat (20) @(posedge axil_vif.clk);
@@ -916,6 +1074,108 @@ package csw_ccl_tb_env_pkg;
       end
     endtask
 
+    // Every error case, each followed by a clean job, with ERROR and STATUS
+    // compared after every retirement and never cleared in between
+    task test_errors();
+      csw_ccl_job jobs[$];
+      csw_ccl_job job;
+      bit fg[];
+      bit [31:0] value;
+      bit [31:0] error_bits;
+      bit [1:0] response;
+      int address;
+      axi.set_random(1);
+      registers.write_okay(REG_IRQ_ENABLE, 2);
+      irq_enable = 2;
+
+      // Bad descriptor
+      job = random_job();
+      job.name = "bad";
+      job.destination += 32;
+      jobs.push_back(job);
+      jobs.push_back(random_job());
+      run_jobs(jobs);
+      expect_error_bit(1, "a bad descriptor");
+
+      // Full queue
+      overflow_queue(1);
+      jobs.delete();
+      jobs.push_back(random_job());
+      run_jobs(jobs);
+      expect_error_bit(0, "a full queue");
+
+      // Read error in the middle of a row
+      random_blobs(600, 12, 30, fg);
+      job = mask_job(3, 1, 600, 12, fg, "read error mid-row");
+      job.read_error_beat = job.row_beats(0) + job.row_beats(1) + job.row_beats(2) +
+          job.row_beats(3) / 2;
+      jobs.delete();
+      jobs.push_back(job);
+      jobs.push_back(random_job());
+      run_jobs(jobs);
+      expect_error_bit(2, "a read error");
+
+      // Write error
+      random_blobs(80, 30, 25, fg);
+      job = mask_job(1, 0, 80, 30, fg, "write error");
+      scoreboard.run_model(job);
+      if (job.model.written_count == 0) csw_ccl_log::error("write error job writes no record");
+      job.write_error_record = $urandom_range(0, job.model.written_count - 1);
+      jobs.delete();
+      jobs.push_back(job);
+      jobs.push_back(random_job());
+      run_jobs(jobs);
+      expect_error_bit(3, "a write error");
+
+      // Label overflow
+      fg = checkerboard(4096, 4, 0);
+      jobs.delete();
+      jobs.push_back(mask_job(0, 0, 4096, 4, fg, "overflow checkerboard"));
+      jobs.push_back(random_job());
+      run_jobs(jobs);
+      expect_error_bit(4, "a label overflow");
+
+      // Unmapped register, which sets no ERROR bit
+      address = $urandom_range('h214, 'hFFC) & ~3;
+      registers.read(address, value, response);
+      if (response != RESP_SLVERR || value != 0) begin
+        csw_ccl_log::error($sformatf(
+                           "unmapped read %h answered %0d data %h", address, response, value));
+      end
+      registers.write('h128, $urandom(), 4'hF, response);
+      if (response != RESP_SLVERR) begin
+        csw_ccl_log::error($sformatf("unmapped write 128 answered %0d", response));
+      end
+      registers.read_okay(REG_ERROR, error_bits);
+      scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_READ, error_bits[4:0]);
+      scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_WRITE, error_bits[4:0]);
+      jobs.delete();
+      jobs.push_back(random_job());
+      run_jobs(jobs);
+      registers.expect_value(REG_ERROR, 32'h1F, "ERROR after every error case");
+
+      // Each bit clears alone
+      for (int bit_index = 0; bit_index < 5; bit_index++) begin
+        registers.write_okay(REG_ERROR, 32'(1) << bit_index);
+        registers.expect_value(REG_ERROR, 32'h1F & ~((32'd2 << bit_index) - 1), $sformatf(
+                               "ERROR after clearing bit %0d", bit_index));
+      end
+      scoreboard.error_base = scoreboard.retired;
+      scoreboard.queue_overflow_expected = 0;
+      repeat (2) @(posedge axil_vif.clk);
+      if (axil_vif.irq !== 0) csw_ccl_log::error("irq high with every ERROR bit clear");
+      registers.write_okay(REG_IRQ_ENABLE, 0);
+      irq_enable = 0;
+    endtask
+
+    task expect_error_bit(int bit_index, string cause);
+      bit [31:0] error_bits;
+      registers.read_okay(REG_ERROR, error_bits);
+      if (!error_bits[bit_index]) begin
+        csw_ccl_log::error($sformatf("ERROR %h after %s and a clean job", error_bits, cause));
+      end
+    endtask
+
     task test_unmapped();
       csw_ccl_job jobs[$];
       for (int i = 0; i < 6; i++) begin
@@ -924,11 +1184,13 @@ package csw_ccl_tb_env_pkg;
         int address = $urandom_range('h214, 'hFFC) & ~3;
         if (i % 2) begin
           registers.read(address, value, response);
+          scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_READ, 0);
           if (response != RESP_SLVERR || value != 0) begin
             csw_ccl_log::error($sformatf(
                                "unmapped read %h answered %0d data %h", address, response, value));
           end
         end else begin
+          scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_WRITE, 0);
           registers.write(address, $urandom(), 4'hF, response);
           if (response != RESP_SLVERR) begin
             csw_ccl_log::error($sformatf("unmapped write %h answered %0d", address, response));
@@ -972,6 +1234,7 @@ package csw_ccl_tb_env_pkg;
       int pushed = 0;
       int popped = 0;
       int rises_before = axi.irq_rises;
+      int episodes = 0;
       longint pop_cycles[$];
       longint quiet_since = axi.cycle;
       axi.irq_fall_cycles.delete();
@@ -984,10 +1247,18 @@ package csw_ccl_tb_env_pkg;
           if (done_count(status) == 0 || !status[STATUS_IRQ]) begin
             csw_ccl_log::error($sformatf("irq high, STATUS %h", status));
           end
-          for (int i = 0; i < done_count(status); i++) begin
-            pop_record();
-            pop_cycles.push_back(axi.cycle);
-            popped++;
+          // Pop until STATUS shows an empty queue, which ends this interrupt
+          episodes++;
+          while (done_count(
+              status
+          ) > 0) begin
+            for (int i = 0; i < done_count(status); i++) begin
+              pop_record();
+              pop_cycles.push_back(axi.cycle);
+              popped++;
+              check_after_retirement();
+            end
+            read_status(status);
           end
           // irq follows DONE_COUNT one cycle late
           repeat (2) @(posedge axil_vif.clk);
@@ -1013,8 +1284,14 @@ package csw_ccl_tb_env_pkg;
         @(posedge axil_vif.clk);
       end
       repeat (4) @(posedge axil_vif.clk);
-      $display("CSW_INFO %0d records, %0d interrupts, %0d falls", popped,
-               axi.irq_rises - rises_before, axi.irq_fall_cycles.size());
+      $display("CSW_INFO %0d records, %0d interrupts, %0d falls, %0d records shared one", popped,
+               axi.irq_rises - rises_before, axi.irq_fall_cycles.size(), popped - episodes);
+      // A pop that empties the queue while a job retires can make irq fall and
+      // rise inside one service, so only a range is exact
+      if (axi.irq_rises - rises_before < episodes) begin
+        csw_ccl_log::error(
+            $sformatf("%0d interrupts for %0d services", axi.irq_rises - rises_before, episodes));
+      end
       if (axi.irq_rises - rises_before > popped) begin
         csw_ccl_log::error($sformatf(
                            "%0d interrupts for %0d records", axi.irq_rises - rises_before, popped));
@@ -1074,17 +1351,19 @@ package csw_ccl_tb_env_pkg;
     endtask
 
     task test_measure_typical();
-      csw_ccl_job job;
-      job = new_job(0, 1, 1024, 1024, "typical mask");
-      place(job, 0, 0);
-      job.lo = 128;
-      job.hi = 255;
-      job.value = typical(1024, 1024, 200, 1);
-      write_image(job);
-      scoreboard.sample_rows = 1;
-      measure_job(job, "typical", 14.0, 1);
-      $display("CSW_INFO typical mask: %0d blobs, %0d runs in the busiest row",
-               job.model.found_count, max_of(job.model.runs));
+      for (int seed = 1; seed <= 3; seed++) begin
+        csw_ccl_job job;
+        job = new_job(0, 1, 1024, 1024, "typical mask");
+        place(job, 0, 0);
+        job.lo = 128;
+        job.hi = 255;
+        job.value = typical(1024, 1024, 200, seed);
+        write_image(job);
+        scoreboard.sample_rows = 1;
+        measure_job(job, $sformatf("typical-seed%0d", seed), 14.0, 1);
+        $display("CSW_INFO typical mask seed %0d: %0d blobs, %0d runs in the busiest row", seed,
+                 job.model.found_count, max_of(job.model.runs));
+      end
     endtask
 
     task test_measure_checkerboard();

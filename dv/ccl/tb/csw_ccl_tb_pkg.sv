@@ -397,16 +397,40 @@ package csw_ccl_tb_pkg;
   } csw_ccl_read_t;
 
   typedef struct {
+    longint unsigned address;
     int job;
     int first_record;
     int records;
     bit error;
   } csw_ccl_write_t;
 
+  // Bytes no burst may touch, with the reason
+  typedef struct {
+    longint unsigned first;
+    longint unsigned last;
+    string reason;
+  } csw_ccl_region_t;
+
+  // EVENTS FOR COVERAGE
+  localparam int EVENT_QUEUE_OVERFLOW = 0;
+  localparam int EVENT_UNMAPPED_READ = 1;
+  localparam int EVENT_UNMAPPED_WRITE = 2;
+  localparam int EVENT_RESET_READS = 3;
+  localparam int EVENT_RESET_WRITES = 4;
+  localparam int EVENT_RESET_QUIET = 5;
+
   // COVERAGE SEEN AT THE PORTS AND IN THE MODEL
   class csw_ccl_coverage;
     covergroup job_cg with function sample (
-        bit [1:0] format, bit connect8, int kind, bit capacity, bit filtered, int found
+        bit [1:0] format,
+        bit connect8,
+        int kind,
+        bit capacity,
+        bit filtered,
+        int found,
+        int capacity_outcome,
+        int filter_outcome,
+        int overflow_row
     );
       format_cp: coverpoint format;
       connect_cp: coverpoint connect8;
@@ -427,8 +451,49 @@ package csw_ccl_tb_pkg;
         bins many = {[64 : 1023]};
         bins pool = {[1024 : $]};
       }
+      // 0 capacity 0, 1 room left, 2 exactly met, 3 records dropped
+      capacity_outcome_cp: coverpoint capacity_outcome {
+        bins zero = {0}; bins room = {1}; bins met = {2}; bins exceeded = {3};
+      }
+      // 0 nothing found, 1 none filtered, 2 some, 3 all
+      filter_outcome_cp: coverpoint filter_outcome {
+        bins nothing = {0}; bins none = {1}; bins some = {2}; bins all = {3};
+      }
+      overflow_cp: coverpoint overflow_row {
+        bins none = {-1}; bins first_row = {0}; bins second_row = {1}; bins later = {[2 : $]};
+      }
       format_connect_cross: cross format_cp, connect_cp;
       kind_connect_cross: cross kind_cp, connect_cp;
+      capacity_filter_cross: cross capacity_outcome_cp, filter_outcome_cp;
+    endgroup
+
+    covergroup event_cg with function sample (int kind, bit [4:0] error_bits);
+      kind_cp: coverpoint kind {
+        bins queue_overflow = {EVENT_QUEUE_OVERFLOW};
+        bins unmapped_read = {EVENT_UNMAPPED_READ};
+        bins unmapped_write = {EVENT_UNMAPPED_WRITE};
+        bins reset_reads = {EVENT_RESET_READS};
+        bins reset_writes = {EVENT_RESET_WRITES};
+        bins reset_quiet = {EVENT_RESET_QUIET};
+      }
+      error_cp: coverpoint error_bits {
+        bins none = {5'b00000};
+        bins queue_overflow = {5'b00001};
+        bins config_error = {5'b00010};
+        bins read_error = {5'b00100};
+        bins write_error = {5'b01000};
+        bins label_overflow = {5'b10000};
+        bins several = default;
+      }
+    endgroup
+
+    // ERROR as read after each retirement
+    covergroup error_cg with function sample (bit [4:0] error_bits);
+      queue_overflow_cp: coverpoint error_bits[0];
+      config_cp: coverpoint error_bits[1];
+      read_cp: coverpoint error_bits[2];
+      write_cp: coverpoint error_bits[3];
+      label_overflow_cp: coverpoint error_bits[4];
     endgroup
 
     covergroup row_cg with function sample (int unions, int completions, int runs);
@@ -466,6 +531,8 @@ package csw_ccl_tb_pkg;
       job_cg   = new();
       row_cg   = new();
       burst_cg = new();
+      event_cg = new();
+      error_cg = new();
     endfunction
   endclass
 
@@ -476,6 +543,9 @@ package csw_ccl_tb_pkg;
     int retired = 0;
     int aw_job = 0;
     int error_base = 0;
+    int epoch_base = 0;  // first job since the last reset
+    bit queue_overflow_expected = 0;
+    csw_ccl_region_t forbidden[$];
     csw_ccl_coverage coverage = new();
     bit sample_rows = 1;
     longint records_found = 0;
@@ -495,7 +565,10 @@ package csw_ccl_tb_pkg;
       job.read_beats = 0;
       job.served_beats = 0;
       jobs.push_back(job);
-      if (!job.good) return;
+      if (!job.good) begin
+        forbid_bad_job(job);
+        return;
+      end
       for (int row = 0; row < job.height; row++) begin
         longint unsigned address = job.row_address(row);
         int beats = job.row_beats(row);
@@ -514,6 +587,77 @@ package csw_ccl_tb_pkg;
       end
       if (job.read_error_beat >= job.read_beats) job.read_error_beat = -1;
       run_model(job);
+    endfunction
+
+    // A bad descriptor's first beat and first record are out of bounds for good
+    function void forbid_bad_job(csw_ccl_job job);
+      csw_ccl_region_t region;
+      region.first  = job.source & ADDR_MASK & ~longint'(BUS_BYTES - 1);
+      region.last   = region.first + BUS_BYTES - 1;
+      region.reason = {"the first beat of the bad ", job.describe()};
+      forbidden.push_back(region);
+      region.first  = job.destination & ADDR_MASK & ~longint'(RECORD_BYTES - 1);
+      region.last   = region.first + RECORD_BYTES - 1;
+      region.reason = {"the first record of the bad ", job.describe()};
+      forbidden.push_back(region);
+    endfunction
+
+    // Every byte a job lost to reset could have read or written
+    function void forbid_lost_job(csw_ccl_job job);
+      csw_ccl_region_t region;
+      longint unsigned first = job.row_address(0);
+      longint unsigned last = first;
+      if (!job.good) return;
+      for (int row = 0; row < job.height; row++) begin
+        longint unsigned row_first = job.row_address(row);
+        longint unsigned row_last = row_first + longint'(job.width) * job.pixel_bytes() - 1;
+        if (row_first < first) first = row_first;
+        if (row_last > last) last = row_last;
+      end
+      region.first  = first & ~longint'(BUS_BYTES - 1);
+      region.last   = last | (BUS_BYTES - 1);
+      region.reason = {"the ROI of the lost ", job.describe()};
+      forbidden.push_back(region);
+      if (job.record_count() > 0) begin
+        region.first  = job.destination;
+        region.last   = job.destination + longint'(job.record_count()) * RECORD_BYTES - 1;
+        region.reason = {"the records of the lost ", job.describe()};
+        forbidden.push_back(region);
+      end
+    endfunction
+
+    function void check_forbidden(string channel, longint unsigned address, int beats);
+      longint unsigned last = address + longint'(beats) * BUS_BYTES - 1;
+      foreach (forbidden[i]) begin
+        if (address <= forbidden[i].last && last >= forbidden[i].first) begin
+          csw_ccl_log::error(
+              $sformatf(
+              "%s burst %h len %0d touches %s", channel, address, beats, forbidden[i].reason));
+        end
+      end
+    endfunction
+
+    // The burst lies between the beats holding the first and last byte of one row
+    function bit inside_rows(csw_ccl_job job, longint unsigned address, int beats);
+      longint unsigned last = address + longint'(beats) * BUS_BYTES - 1;
+      for (int row = 0; row < job.height; row++) begin
+        longint unsigned row_first = job.row_address(row) & ~longint'(BUS_BYTES - 1);
+        longint unsigned row_last = (job.row_address(
+            row
+        ) + longint'(job.width) * job.pixel_bytes() - 1) | (BUS_BYTES - 1);
+        if (address >= row_first && last <= row_last) return 1;
+      end
+      return 0;
+    endfunction
+
+    // ERROR after the first count jobs since the last clear have retired
+    function bit [4:0] error_bits_through(int count);
+      bit [31:0] all = 0;
+      bit [ 4:0] bits;
+      for (int i = error_base; i < count && i < jobs.size(); i++) all |= jobs[i].expected_head();
+      bits = all[RECORD_LABEL_OVERFLOW:RECORD_CONFIG_ERROR] << 1;
+      bits[0] = queue_overflow_expected;
+      return bits;
     endfunction
 
     function void run_model(csw_ccl_job job);
@@ -560,6 +704,8 @@ package csw_ccl_tb_pkg;
       retired = jobs.size();
       aw_job = jobs.size();
       error_base = jobs.size();
+      epoch_base = jobs.size();
+      queue_overflow_expected = 0;
     endfunction
 
     // READ BURSTS
@@ -591,6 +737,11 @@ package csw_ccl_tb_pkg;
                            head.beats,
                            job.describe()
                            ));
+        if (!inside_rows(job, address, beats)) begin
+          csw_ccl_log::error(
+              $sformatf(
+              "read burst %h len %0d outside the rows of %s", address, beats, job.describe()));
+        end
         void'(expected_reads.pop_front());
         return head.job;
       end
@@ -610,6 +761,7 @@ package csw_ccl_tb_pkg;
       int index = next_write_job();
       csw_ccl_job job;
       longint unsigned expected;
+      burst.address = address;
       burst.job = index;
       burst.first_record = 0;
       burst.records = beats / 2;
@@ -630,6 +782,16 @@ package csw_ccl_tb_pkg;
                            address,
                            job.aw_records,
                            expected,
+                           job.describe()
+                           ));
+      end
+      if (address < job.destination || longint'(address) + longint'(beats) * BUS_BYTES >
+          job.destination + longint'(job.record_count()) * RECORD_BYTES) begin
+        csw_ccl_log::error($sformatf(
+                           "write burst %h len %0d outside the %0d records of %s",
+                           address,
+                           beats,
+                           job.record_count(),
                            job.describe()
                            ));
       end
@@ -764,12 +926,25 @@ package csw_ccl_tb_pkg;
     endfunction
 
     function void sample_job(csw_ccl_job job);
+      int kept;
+      int capacity_outcome;
+      int filter_outcome;
       if (!job.good) begin
-        coverage.job_cg.sample(job.format, job.connect8, KIND_CONFIG, 0, 0, 0);
+        coverage.job_cg.sample(job.format, job.connect8, KIND_CONFIG, 0, 0, 0, 1, 0, -1);
         return;
       end
+      kept = int'(job.model.found_count - job.model.filtered_count);
+      if (job.capacity == 0) capacity_outcome = 0;
+      else if (kept < job.capacity) capacity_outcome = 1;
+      else if (kept == job.capacity) capacity_outcome = 2;
+      else capacity_outcome = 3;
+      if (job.model.found_count == 0) filter_outcome = 0;
+      else if (job.model.filtered_count == 0) filter_outcome = 1;
+      else if (kept > 0) filter_outcome = 2;
+      else filter_outcome = 3;
       coverage.job_cg.sample(job.format, job.connect8, job.error_kind(), job.model.capacity_flag,
-                             job.model.filtered_count > 0, int'(job.model.found_count));
+                             job.model.filtered_count > 0, int'(job.model.found_count),
+                             capacity_outcome, filter_outcome, job.model.overflow_row);
       if (!sample_rows) return;
       for (int row = 0; row <= job.height; row++) begin
         int unions = (row < job.model.unions.size()) ? int'(job.model.unions[row]) : 0;
@@ -794,12 +969,6 @@ package csw_ccl_tb_pkg;
       if (next_write_job() >= 0) begin
         csw_ccl_log::error($sformatf("records of %s never written", jobs[aw_job].describe()));
       end
-    endfunction
-
-    function bit [4:0] expected_error_bits();
-      bit [31:0] all = 0;
-      for (int i = error_base; i < retired; i++) all |= jobs[i].expected_head();
-      return all[RECORD_LABEL_OVERFLOW:RECORD_CONFIG_ERROR] << 1;
     endfunction
   endclass
 
@@ -1070,7 +1239,8 @@ package csw_ccl_tb_pkg;
           check_address_fields("read", vif.arid, ar_address, ar_length, vif.arsize, vif.arburst,
                                vif.arlock, vif.arcache, vif.arprot, vif.arqos);
           burst.address = ar_address;
-          burst.beats = ar_length + 1;
+          burst.beats   = ar_length + 1;
+          scoreboard.check_forbidden("read", ar_address, ar_length + 1);
           burst.job = scoreboard.match_read(ar_address, ar_length + 1, ar_issue_cycle);
           burst.ready_cycle = cycle + $urandom_range(read_latency_min, read_latency_max);
           if (first_ar_cycle < 0) first_ar_cycle = cycle - 1;
@@ -1117,6 +1287,7 @@ package csw_ccl_tb_pkg;
                                vif.awlock, vif.awcache, vif.awprot, vif.awqos);
           aw_handshakes++;
           write_bursts++;
+          scoreboard.check_forbidden("write", aw_address, aw_length + 1);
           scoreboard.match_write(aw_address, aw_length + 1, burst);
           pending_writes.push_back(burst);
         end
@@ -1134,12 +1305,7 @@ package csw_ccl_tb_pkg;
           csw_ccl_beat_t next = write_beats.pop_front();
           csw_ccl_write_t burst = pending_writes[0];
           int beats = 2 * burst.records;
-          if (burst.job >= 0) begin
-            csw_ccl_job job = scoreboard.jobs[burst.job];
-            longint unsigned address = job.destination +
-                longint'(burst.first_record) * RECORD_BYTES + w_beat * BUS_BYTES;
-            memory.write_beat(address, next.data, next.strobe);
-          end
+          memory.write_beat(burst.address + w_beat * BUS_BYTES, next.data, next.strobe);
           scoreboard.check_beat(burst, w_beat, next.data, next.strobe, next.last);
           w_beat++;
           if (w_beat == beats || next.last) begin

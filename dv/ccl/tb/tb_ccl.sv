@@ -128,20 +128,37 @@ module tb_ccl;
   csw_ccl_env env;
   string test_name;
 
-  // Hold reset for length cycles, offering a register write and read from its second cycle
-  task automatic reset_block(int length);
+  // Records of the jobs lost to a reset, as they were when it asserted
+  bit [255:0] lost_beats[longint unsigned];
+
+  // Hold reset for length cycles, offering a register write and read from its
+  // second cycle unless quiet. From the first edge that samples rst_n low, no
+  // burst may touch what the lost jobs would have read or written.
+  task automatic reset_block(int length, bit quiet = 0);
     @(posedge clk);
     rst_n <= 0;
     @(posedge clk);
-    axil.awaddr  <= 12'(REG_IRQ_ENABLE);
-    axil.wdata   <= 32'h3;
-    axil.wstrb   <= 4'hF;
-    axil.awvalid <= 1;
-    axil.wvalid  <= 1;
-    axil.bready  <= 1;
-    axil.araddr  <= 12'(REG_ID);
-    axil.arvalid <= 1;
-    axil.rready  <= 1;
+    for (int i = env.scoreboard.retired; i < env.scoreboard.jobs.size(); i++) begin
+      csw_ccl_job lost = env.scoreboard.jobs[i];
+      env.scoreboard.forbid_lost_job(lost);
+      for (int record = 0; record < lost.record_count(); record++) begin
+        for (int half = 0; half < 2; half++) begin
+          longint unsigned address = lost.destination + record * RECORD_BYTES + half * BUS_BYTES;
+          lost_beats[address] = env.memory.read_beat(address);
+        end
+      end
+    end
+    if (!quiet) begin
+      axil.awaddr  <= 12'(REG_IRQ_ENABLE);
+      axil.wdata   <= 32'h3;
+      axil.wstrb   <= 4'hF;
+      axil.awvalid <= 1;
+      axil.wvalid  <= 1;
+      axil.bready  <= 1;
+      axil.araddr  <= 12'(REG_ID);
+      axil.arvalid <= 1;
+      axil.rready  <= 1;
+    end
     repeat (length) @(posedge clk);
     env.scoreboard.forget_all();
     env.forget_staged();
@@ -223,9 +240,21 @@ module tb_ccl;
     env.run_jobs(fresh);
   endtask
 
-  // Reset with reads in flight, then with writes in flight
+  task automatic check_lost_records();
+    foreach (lost_beats[address]) begin
+      if (env.memory.read_beat(address) != lost_beats[address]) begin
+        csw_ccl_log::error($sformatf(
+                           "record beat %h of a job lost to reset changed after it", address));
+      end
+    end
+    $display("CSW_INFO %0d record beats and %0d regions of lost jobs watched", lost_beats.size(),
+             env.scoreboard.forbidden.size());
+  endtask
+
+  // Reset with reads in flight, then with writes in flight, the last two rounds
+  // with no register access during reset
   task automatic test_reset();
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 6; round++) begin
       csw_ccl_job job;
       bit fg[];
       int waited = 0;
@@ -275,7 +304,13 @@ module tb_ccl;
           csw_ccl_log::error("no writes in flight at reset");
         end
       end
-      reset_block($urandom_range(1, 8));
+      if (round >= 4) begin
+        env.scoreboard.coverage.event_cg.sample(EVENT_RESET_QUIET, 0);
+      end else begin
+        env.scoreboard.coverage.event_cg.sample(round % 2 ? EVENT_RESET_WRITES : EVENT_RESET_READS,
+                                                0);
+      end
+      reset_block($urandom_range(1, 8), round >= 4);
       env.axi.set_random(1);
       after_reset(3);
     end
@@ -285,6 +320,7 @@ module tb_ccl;
     repeat ($urandom_range(10, 600)) @(posedge clk);
     reset_block(1);
     after_reset(2);
+    check_lost_records();
   endtask
 
   task automatic random_blobs_job(output csw_ccl_job job, input int width, input int height);
@@ -324,12 +360,15 @@ module tb_ccl;
       "write-error": env.test_write_error();
       "label-overflow": env.test_label_overflow();
       "unmapped": env.test_unmapped();
+      "errors": env.test_errors();
       "reset": test_reset();
       "measure-typical": env.test_measure_typical();
       "measure-checkerboard": env.test_measure_checkerboard();
       default: csw_ccl_log::error($sformatf("unknown test %s", test_name));
     endcase
     env.check_idle();
+    $display("CSW_INFO STATUS and ERROR compared after %0d retirements, %0d regions forbidden",
+             env.retirement_checks, env.scoreboard.forbidden.size());
     $display("CSW_INFO %0d blobs found, %0d records written, jobs:%s", env.scoreboard.records_found,
              env.scoreboard.records_written, env.scoreboard.kinds_summary());
     $display(
