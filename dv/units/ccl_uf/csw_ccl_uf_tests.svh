@@ -657,8 +657,26 @@ task automatic long_stall_test();
     width = $urandom_range((MAX_WIDTH < 256) ? MAX_WIDTH : 256, 32);
     height = $urandom_range(48, 8);
     mask = csw_ccl_masks_pkg::random(width, height, $urandom_range(95, 40), $urandom);
-    add_job($sformatf("dense%0d", i), width, height, i[0], mask);
+    // Every third job ends on a read error, so the job's end meets full queues.
+    if (i % 3 == 2)
+      add_cut($sformatf("dense_cut%0d", i), width, height, i[0], mask,
+              $urandom_range(width * height - 1, width));
+    else add_job($sformatf("dense%0d", i), width, height, i[0], mask);
   end
+  for (int row = 2; row < 32; row += 3) begin
+    mask = csw_ccl_masks_pkg::checkerboard(64, 32, 0);
+    add_cut($sformatf("checkerboard_cut%0d", row), 64, 32, 1'b0, mask, row * 64);
+  end
+
+  // Eight blobs end in row 1, so records back up, then row 3 joins two classes at its last
+  // step and row 4 is cut at its first pixel: the job's end meets two commands just queued.
+  mask = new[16 * 5];
+  for (int x = 0; x < 16; x += 2) mask[x] = 1'b1;
+  mask[2*16+0] = 1'b1;
+  mask[2*16+2] = 1'b1;
+  for (int x = 0; x < 3; x++) mask[3*16+x] = 1'b1;
+  for (int x = 0; x < 16; x++) mask[4*16+x] = 1'b1;
+  for (int i = 0; i < 40; i++) add_cut("join_then_cut", 16, 5, 1'b0, mask, 4 * 16);
 endtask
 
 // Every cut of a few small masks, the read error after each prefix of the raster, each cut
