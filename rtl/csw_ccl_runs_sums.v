@@ -9,24 +9,24 @@ module csw_ccl_runs_sums #(
     input wire rst_n,
 
     // SERIALIZER STEPS
-    input wire                               in_valid,
-    input wire                               in_emit,
-    input wire [`CSW_CCL_RUN_KIND_WIDTH-1:0] in_kind,
-    input wire                               in_read_error,
-    input wire [   `CSW_CCL_COORD_WIDTH-1:0] in_row,
-    input wire [   `CSW_CCL_COORD_WIDTH-1:0] in_start,
-    input wire [   `CSW_CCL_COORD_WIDTH-1:0] in_end,
-    input wire                               in_final_continued,
-    input wire                               in_final_empty,
-    input wire [          $clog2(LANES)-1:0] in_final_first,
-    input wire [          $clog2(LANES)-1:0] in_final_last,
-    input wire [       $clog2(LANES)+16-1:0] in_final_value,
-    input wire                               in_open_valid,
-    input wire                               in_open_continued,
-    input wire [          $clog2(LANES)-1:0] in_open_first,
-    input wire [       $clog2(LANES)+16-1:0] in_open_value,
-    input wire [            GROUP_WIDTH-1:0] in_group,
-    input wire [          2*GROUP_WIDTH-1:0] in_group_square,
+    input wire                                          in_valid,
+    input wire                                          in_emit,
+    input wire [           `CSW_CCL_RUN_KIND_WIDTH-1:0] in_kind,
+    input wire                                          in_read_error,
+    input wire [              `CSW_CCL_COORD_WIDTH-1:0] in_row,
+    input wire [              `CSW_CCL_COORD_WIDTH-1:0] in_start,
+    input wire [              `CSW_CCL_COORD_WIDTH-1:0] in_end,
+    input wire                                          in_final_continued,
+    input wire                                          in_final_empty,
+    input wire [                     $clog2(LANES)-1:0] in_final_first,
+    input wire [                     $clog2(LANES)-1:0] in_final_last,
+    input wire [$clog2(LANES)+`CSW_CCL_VALUE_WIDTH-1:0] in_final_value,
+    input wire                                          in_open_valid,
+    input wire                                          in_open_continued,
+    input wire [                     $clog2(LANES)-1:0] in_open_first,
+    input wire [$clog2(LANES)+`CSW_CCL_VALUE_WIDTH-1:0] in_open_value,
+    input wire [                       GROUP_WIDTH-1:0] in_group,
+    input wire [                     2*GROUP_WIDTH-1:0] in_group_square,
 
     // RUNS
     output wire                                    out_valid,
@@ -43,7 +43,7 @@ module csw_ccl_runs_sums #(
 
   localparam LANE_WIDTH = $clog2(LANES);
   localparam INDEX_WIDTH = LANE_WIDTH + 1;  // 0 to LANES
-  localparam VALUE_WIDTH = LANE_WIDTH + 16;
+  localparam VALUE_WIDTH = LANE_WIDTH + `CSW_CCL_VALUE_WIDTH;
   localparam COORD_WIDTH = `CSW_CCL_COORD_WIDTH;
   localparam KIND_WIDTH = `CSW_CCL_RUN_KIND_WIDTH;
   localparam AREA_WIDTH = `CSW_CCL_ROW_AREA_WIDTH;

@@ -81,14 +81,6 @@ module csw_ccl_stats #(
   };
   localparam [RECORD_WIDTH-1:0] EMPTY_RECORD = (COORD_ONES << XMIN_LSB) | (COORD_ONES << YMIN_LSB);
 
-  // RECORD RAM
-  // A pool of 13 to 127 labels is rounded up to one register-file macro of
-  // 128 words, because the RAM wrapper addresses a macro with 7 bits.
-  localparam MACRO_DEPTH = 128;
-  localparam RAM_DEPTH = (LABELS * RECORD_WIDTH > 4096 && LABELS < MACRO_DEPTH) ? MACRO_DEPTH :
-      LABELS;
-  localparam RAM_ADDR_WIDTH = $clog2(RAM_DEPTH);
-
   // OUTPUT BUFFER
   // Every emit or marker in the pipeline holds a buffer entry from acceptance
   // on, so a stalled output never overflows. Depth 8 covers the five pipeline
@@ -260,17 +252,6 @@ module csw_ccl_stats #(
   wire s2_reads = s2_valid_reg && (s2_kind_reg != `CSW_CCL_CMD_MARKER) &&
       !(s2_kind_reg == `CSW_CCL_CMD_COMMIT && s2_fresh_reg);
 
-  // The RAM addresses fan out to every macro, so they have registers of their
-  // own, apart from the labels that the forwarding compares use. Their load
-  // enables differ, which keeps synthesis from merging the copies.
-  reg [LABEL_WIDTH-1:0] read_address_reg;
-
-  always @(posedge clk) begin
-    if (s1_valid_reg) begin
-      read_address_reg <= s1_label_reg;
-    end
-  end
-
   // STAGE 3: FORWARD MATCH
   reg s3_valid_reg;
   reg s3_reads_reg;
@@ -317,14 +298,14 @@ module csw_ccl_stats #(
 
   csw_ram_1r1w #(
       .WIDTH(RECORD_WIDTH),
-      .DEPTH(RAM_DEPTH)
+      .DEPTH(LABELS)
   ) u_records (
       .clk(clk),
       .rd_en(s2_reads),
-      .rd_addr({{(RAM_ADDR_WIDTH - LABEL_WIDTH) {1'b0}}, read_address_reg}),
+      .rd_addr(s2_label_reg),
       .rd_data(stored_record),
       .wr_en(write_valid_reg),
-      .wr_addr({{(RAM_ADDR_WIDTH - LABEL_WIDTH) {1'b0}}, write_address_reg}),
+      .wr_addr(write_address_reg),
       .wr_data(write_record_reg),
       .wr_mask({RECORD_WIDTH{1'b1}})
   );
@@ -488,20 +469,24 @@ module csw_ccl_stats #(
     end
   end
 
+  // The RAM addresses drive every macro, so they load every cycle and have no
+  // enable multiplexer behind that load (the read address is the s2 label).
+  // The forwarding compares take a copy of the write label that loads only
+  // with a commit, so synthesis keeps it apart from the loaded address.
   always @(posedge clk) begin
     if (q_commit_reg) begin
-      write_address_reg <= q_label_reg;
-      write_record_reg  <= q_sum;
+      write_label_reg  <= q_label_reg;
+      write_record_reg <= q_sum;
     end
-    write_label_reg <= q_label_reg;
-    history1_label_reg <= write_label_reg;
+    write_address_reg   <= q_label_reg;
+    history1_label_reg  <= write_label_reg;
     history1_record_reg <= write_record_reg;
     history2_record_reg <= history1_record_reg;
   end
 
   // OUTPUT BUFFER
-  // The FIFO level and push_ready are only watched by the bound checker, the
-  // credits keep the FIFO from overflowing.
+  // The credits keep the FIFO from overflowing, so its level and push_ready
+  // are only watched by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                      output_push_ready;
   wire [RESERVED_WIDTH-1:0] output_count;

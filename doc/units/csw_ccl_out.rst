@@ -96,7 +96,10 @@ Reset
 Every valid bit, FIFO, counter, the open burst, the address valid, the beat
 index, the write error flag and the retirement valid are reset.
 ``job_ready``, ``rec_ready``, ``awvalid``, ``wvalid``, ``bready`` and
-``retire_valid`` are gated with ``rst_n``.
+``retire_valid`` are gated with ``rst_n``, so they are low in every cycle in
+which ``rst_n`` is low. ``job_ready`` and ``rec_ready`` are high in the first
+cycle after ``rst_n`` rises, and a job and a record offered then are taken at
+the first edge that samples ``rst_n`` high.
 
 Verification
 ------------
@@ -128,7 +131,7 @@ Test                     Content
 ``ccl-out-short``        300 jobs of 0 to 2 records, most with nothing written
 =======================  ==========================================================
 
-In ``test-ccl-out-rate`` the 512 records took 1,030 cycles from the first
+In ``make test-ccl-out-rate`` the 512 records took 1,030 cycles from the first
 record offered to the last retirement, 0.497 records a cycle, which is the
 data channel's two beats a record.
 

@@ -64,9 +64,13 @@ a read response waits.
   ``awprot`` and ``arprot`` are ignored.
 * Unmapped words answer SLVERR with read data 0 and change nothing.
 * Every ready and valid output, and ``job_push``, is gated with ``rst_n``,
-  so nothing is accepted or offered while reset is low. The holding
-  registers are cleared by the first reset edge, so the slave accepts AW, W
-  and AR at the first edge that samples ``rst_n`` high.
+  so nothing is accepted or offered in any cycle in which ``rst_n`` is low.
+  The holding registers are cleared by the first edge that samples
+  ``rst_n`` low. In the first cycle after ``rst_n`` rises, ``awready``,
+  ``wready`` and ``arready`` are therefore high, and an access offered in
+  that cycle completes its handshake at the first edge that samples
+  ``rst_n`` high. A write takes effect one edge later and a read returns
+  data one edge later, as at any other time.
 
 csw_ccl_regs decodes the global registers, ``DESC_PUSH``, ``DONE_POP`` and
 the four completion words itself. Every other held address goes to
@@ -103,7 +107,7 @@ Dispatch therefore runs at one job every two cycles at most. A push
 reaches the candidate one cycle after the edge at which it takes effect.
 
 Synthesized alone with the shipped parameters at the slow corner
-(``make synth SYNTH_UNITS=csw_ccl_regs SYNTH_BUILDS=large``), the unit has
+(``make synth SYNTH_UNITS=csw_ccl_regs SYNTH_BUILDS=ccl``), the unit has
 10,885 cells and meets the clock with 917 ps of slack. Its worst path runs
 from the ``fetch_job_ready`` input to the ``job_push`` output.
 

@@ -67,8 +67,8 @@ serializer drives. Behind it the sums pipeline never stalls. A step is taken
 only when an entry of the run FIFO is reserved for its output, so the
 serializer holds its group while the FIFO is full. The eight entries cover
 the six cycles from a step to the FIFO, so the stream keeps its full rate
-while ``run_ready`` stays high. In ``test-ccl-runs-rate`` the first run came
-10 cycles after the first group was offered.
+while ``run_ready`` stays high. In ``make test-ccl-runs-rate`` the first run
+of the random-pixel job came 10 cycles after its first group was offered.
 
 Foreground and events
 ---------------------
@@ -94,9 +94,9 @@ Moving the last lane's end to the next group never adds a cycle to a row,
 because a group without events still takes one cycle. Every row end takes one
 cycle of its own, since ``ROW_END`` is an entry of the stream. A row of
 ``W`` pixels whose groups hold ``k`` run ends each takes at most the sum of
-``max(1, k)`` over its groups plus one cycle. ``test-ccl-runs-rate`` checks
-this bound and measured the following with groups offered every cycle and
-``run_ready`` high.
+``max(1, k)`` over its groups plus one cycle. ``make test-ccl-runs-rate``
+checks this bound and measured the following with groups offered every
+cycle and ``run_ready`` high.
 
 ===============================================  ========  ======  ================
 Job (8-bit pixels, 16 rows)                      Pixels    Cycles  Pixels a cycle
@@ -150,7 +150,11 @@ Reset
 Every valid bit, the context FIFO, the skid buffer, the FIFO reservation
 count, the carry of the last lane's foreground and the accumulators are
 reset. ``grp_ready``, ``job_ready`` and ``run_valid`` are gated with
-``rst_n``, so they are low from the first cycle of a reset.
+``rst_n``, so they are low in every cycle in which ``rst_n`` is low. The
+FIFOs and the skid buffer are empty after the first reset edge, so
+``grp_ready`` and ``job_ready`` are high in the first cycle after ``rst_n``
+rises, and a job and a group offered then are taken at the first edge that
+samples ``rst_n`` high.
 
 Verification
 ------------

@@ -51,9 +51,10 @@ fresh commit starts from it, and gathers, emits and markers use it as their
 delta.
 
 The RAM has no reset. Every command that reads a label follows a commit that
-wrote it, so no read returns an unwritten word. A pool of 13 to 127 labels
-maps to register-file macros but is rounded up to one 128-word macro, because
-the RAM wrapper addresses a macro with 7 bits.
+wrote it, so no read returns an unwritten word. The RAM is ``LABELS`` words
+deep whatever the pool, and a pool of fewer than 128 labels on macros uses
+their low words, because the RAM wrapper ties the upper macro address bits
+to 0.
 
 Pipeline
 --------
@@ -112,9 +113,16 @@ case, because the commit ahead cleared it. A checker asserts this. Each loop
 through the pipeline, from the write register or the accumulator back to
 itself, therefore holds one select and one 48-bit add.
 
-The RAM read and write addresses have registers of their own. Each drives
-the address pins of all 48 macros of the shipped RAM, and the label compares
-would otherwise sit behind that load.
+Each RAM address drives the address pins of all 48 macros of the shipped
+RAM, so the registers behind them load every cycle and carry no enable
+multiplexer, which would put that load inside a loop. The read address is
+the s2 label itself, whose only other reader is the s3 label register. The
+write address loads beside a copy of the write label that changes only with
+a commit, and only that copy feeds the forwarding compares, so they do not sit
+behind the macro load and synthesis does not merge the two. One copy of an
+address register per macro column does not help in the RTL, because
+synthesis joins equal registers (a build with six column slices came back
+with one copy), so the remaining fanout is left to buffering in the layout.
 
 Accumulator
 -----------
@@ -134,8 +142,12 @@ buffer never finds it full, however long ``rec_ready`` stays low. Because the
 pipeline holds at most five commands, 8 entries keep one command a cycle while
 ``rec_ready`` is high. A record leaves 6 cycles after its emit was accepted.
 
-While ``rst_n`` is low, ``cmd_ready`` and ``rec_valid`` are low, and
-``cmd_ready`` rises in the second cycle after reset. The accumulator, the
+``cmd_ready`` and ``rec_valid`` are registered and not gated with
+``rst_n``. They are low from the first edge that samples ``rst_n`` low, and
+may show their old values in the cycle before it, as the interface
+specification allows. ``cmd_ready`` rises at the first edge that samples
+``rst_n`` high, so a command offered in the first cycle after ``rst_n``
+rises is taken at the second edge that samples it high. The accumulator, the
 credit count and every stage's valid bit are reset. Records in the RAM are
 not, so a job after a reset starts with fresh commits, as every job does.
 
@@ -164,7 +176,8 @@ Test                        Content
 ``ccl-stats-random``        20,000 random commands, 8 labels (flop RAM), random
                             idle cycles and ``rec_ready`` high 70% of cycles,
                             one commit in ten with every field at its maximum
-``ccl-stats-random-64``     the same with 64 labels, one 128-word macro row
+``ccl-stats-random-64``     the same with 64 labels, one macro row with its
+                            upper address bit tied to 0
 ``ccl-stats-random-1024``   the same with 1,024 labels, the shipped RAM
 ``ccl-stats-forward``       a commit followed 1 to 9 slots later by a commit,
                             gather or emit of its label, the slots filled with
@@ -185,9 +198,11 @@ Test                        Content
 ``make test-ccl-stats-throughput`` measured 1.000 commands a cycle and 6
 cycles from an emit's acceptance to its record.
 
-The unit alone, with ``LABELS`` 1,024, was synthesized by ``make
-synth-csw_ccl_stats.large`` at the slow corner and the 2,604 ps period: 25,334
-cells and 48 ``fakeregfile_128x64`` macros, with a worst slack of 293 ps. The
-200 worst endpoints are all on the unbuffered RAM address fanout, and every
-other path, the read-modify-write adds among them, has more than 787 ps of
-slack. The unit has not been laid out.
+The unit alone, with ``LABELS`` 1,024, was synthesized by ``make synth
+SYNTH_UNITS=csw_ccl_stats SYNTH_BUILDS=ccl`` at the slow corner and the
+2,604 ps period: 24,624 cells and 48 ``fakeregfile_128x64`` macros, with a
+worst slack of 511 ps, from the s2 label through its unbuffered 49-load
+inverter to the s3 label. The other 193 of the 200 worst endpoints are the
+macro address pins behind the same fanout, and every other path, the
+read-modify-write adds among them, has more than 787 ps of slack. The unit
+has not been laid out.
