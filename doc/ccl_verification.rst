@@ -1,0 +1,202 @@
+Coswig-CCL verification
+=======================
+
+The CCL block has one transaction-level reference model, two testbenches
+that compare the design with it, a unit testbench for each of the other
+units, and a bound checker for every unit. The model and the two main
+testbenches were written from the CCL interface specification and the unit
+port lists of the microarchitecture notes, by engineers who did not read the
+RTL. Where the design and the specification disagree, the specification
+decides.
+
+Reference model
+---------------
+
+``csw_ccl_model`` (``dv/ccl/model/csw_ccl_model_pkg.sv``) maps a job's pixel
+values to its records, counts and flags. It finds the blobs with a
+whole-mask union-find over runs, row by row, with path halving. It never
+uses the walk's stack or its union rule. From the components it derives
+everything the specification defines:
+
+* the records and their emission order (last row, then the column of the
+  rightmost pixel in that row);
+* the filter, the capacity and the found, written and filtered counts;
+* the label overflow, by replaying each row's step order from the runs alone
+  and counting live labels as ``C(y-1) + U(y-1) + A - E``;
+* the records of a job cut by a read error, from the pixels received;
+* per row, the run count R, the unions U and the classes C, which the
+  row-bound check uses.
+
+The mask library (``csw_ccl_masks_pkg``) draws typical masks (filled
+ellipses of random centre, angle and semi-axes 4 to 64), checkerboards,
+stripes, combs, nested rings, spirals, U shapes, random masks and the mask
+of review case C1, with integer arithmetic only, so that every simulator
+draws the same mask for a seed.
+
+``make test-ccl-model-selftest`` checks the model on hand-worked cases
+(single pixels, diagonal pairs in both connectivities, a U, nested rings,
+the C1 and C2 masks, filter against capacity, read errors mid-row, a full
+4,096 x 4,096 frame of value 65,535), against a breadth-first flood fill on
+3,000 random masks, and against a second count of the live labels written
+separately from the specification on 600 random masks with small pools.
+
+Union-find testbench
+--------------------
+
+``dv/units/ccl_uf`` drives the walk, label and statistics units together
+from masks. The testbench turns each mask into the run stream the way the
+specification and the notes define it (runs with exact sums, a row end for
+every row, the marker, and after a read error only the received runs), with
+random gaps, and takes records with random or long stalls. Every record field,
+the record order and both marker flags are compared with the model. Every
+state bit of the three units starts random, and a progress watchdog fails a
+job that stops.
+
+=============================  ===============================================================
+Test                           Content
+=============================  ===============================================================
+``ccl-uf-smoke``               a few small masks, rings of depth 3
+``ccl-uf-all4x4-c4``, ``-c8``  every 4 x 4 mask (65,536 jobs) in one connectivity each
+``ccl-uf-random``              2,000 random masks of 1 to 64 rows and columns at densities of
+                               10% to 90%, both connectivities, some cut by read errors
+``ccl-uf-random-full``         400 random masks at the shipped sizes, some 4,096 wide
+``ccl-uf-random-pool16``       1,500 random masks on a pool of 16 labels, so that overflows and
+                               read errors meet
+``ccl-uf-directed``            a U and an arch, nested rings, combs whose teeth join in one row,
+                               a spiral, stripes, blobs ending on the last row, single pixels,
+                               rows and columns, 4,096-wide rows, 4,096-tall columns, the
+                               typical mask and a full 4,096 x 4,096 frame of value 0xFFFF
+``ccl-uf-c1``                  the C1 mask in both connectivities, alone and inside random jobs
+``ccl-uf-c2-pool8``            C2: 4-connected checkerboard 2 x 16 on 8 labels (passes) and
+                               2 x 18 (overflows in row 0), with and without record stalls
+``ccl-uf-c2-full``             the same at 1,024 labels: 2 x 2,048 and 2 x 2,050
+``ccl-uf-read-error``          jobs cut by a read error, each followed by a clean job
+``ccl-uf-cut-every``           five small masks cut after every prefix of their pixels
+``ccl-uf-overflow-pool*``      pools of 4, 5, 8, 12 and 16 labels, overflow at the first and
+                               last steps of rows, losers of the row before still counted
+``ccl-uf-reset``,              resets of 2 to 4 cycles (1 to 4 cycles) in mid-traffic and
+``ccl-uf-reset-pulse``         during the pool fill
+``ccl-uf-stall``               random record stalls of up to 60 cycles
+``ccl-uf-long-stall``          record stalls of 100 to 3,000 cycles while checkerboards, combs
+                               and dense masks are walked, some ending on a read error
+``ccl-uf-deep``                nested arches of depth 4 to 1,024, so the open-class stack spills
+                               to its RAM, and nested shapes whose depth changes within a row
+``ccl-uf-back-to-back``        806 jobs with alternating connectivity and no gap, markers alone,
+                               empty masks and full rows
+``ccl-uf-row-bound-c4``,       C3: every row of the 512 x 512 checkerboards, a comb with 127
+``-c8``, ``-comb``,            unions in one row, and 300 random masks checked against
+``-random``                    ``R(y) + R(y-1) + max(U(y-1), U(y-2)) + 16`` cycles
+=============================  ===============================================================
+
+Top-level testbench
+-------------------
+
+``dv/ccl/tb`` tests ``csw_ccl`` through its ports, on the pattern of the
+Coswig-HIST testbench, with plain classes:
+
+* ``csw_ccl_register_driver`` performs AXI4-Lite accesses with address and
+  data in random order.
+* ``csw_ccl_axi_memory`` serves both masters with random or fixed latency and
+  random backpressure on every channel, injects SLVERR on a chosen read beat
+  or write burst, and checks every burst: ID 0, INCR, size 5, the fixed
+  attribute fields, no 256-byte crossing, whole records, all strobes,
+  ``awvalid`` no later than the first ``wvalid``, at most 32 reads
+  outstanding, reads exactly as the specification lays them out, writes only
+  inside the job's written records, and no access for a bad descriptor.
+* ``csw_ccl_scoreboard`` predicts each job with the model and checks its
+  records in memory, its completion record and counts, the ``ERROR`` and
+  ``STATUS`` registers after every retirement, the job order and the
+  interrupt.
+
+=============================  ===============================================================
+Test                           Content
+=============================  ===============================================================
+``ccl-registers``              reset values, access types and reserved bits of every register,
+                               ID, VERSION and CAPS
+``ccl-smoke``                  one pixel, the C1 mask and random blobs
+``ccl-random``                 40 jobs of random ROI, format, window, connectivity, stride and
+                               offsets
+``ccl-masks``                  typical masks, checkerboards, stripes, combs, rings (also 64
+                               deep), spirals, a U, the C1 mask and random pixels
+``ccl-sizes``                  width 4,096 with a few rows, height 4,096 with a narrow ROI,
+                               width and height 1, a full ROI that is one blob, rows past the
+                               top of the address space
+``ccl-filter``                 area filters and capacities, capacity 0 and a capacity reached
+                               in the middle of a job's records
+``ccl-mixed``                  20 back-to-back jobs mixing connectivities and formats under
+                               random read and write backpressure, in order, with the interrupt
+``ccl-bad-descriptor``         every descriptor check, between good jobs
+``ccl-queue-overflow``         pushes into a full queue, each outcome exact
+``ccl-read-error``             read errors mid-row, each followed by a clean job
+``ccl-write-error``            write errors, each followed by a clean job
+``ccl-label-overflow``         a 4,096-wide 4-connected checkerboard, then clean jobs
+``ccl-errors``                 every error case in a row, each followed by a clean job, and the
+                               ``ERROR`` interrupt
+``ccl-unmapped``               reads and writes of unmapped addresses
+``ccl-reset``                  reset alone in mid-job, an access in the first cycle after it,
+                               nothing of the lost jobs written or read afterwards
+``ccl-mixed-random-init``,     the mixed and reset tests with every state bit of the design
+``ccl-reset-random-init``      starting random
+``ccl-measure-typical``        throughput and completion latency on three typical masks
+``ccl-measure-checkerboard``   throughput on the 512 x 512 checkerboard in both connectivities
+=============================  ===============================================================
+
+Unit tests and checkers
+-----------------------
+
+The label, statistics, run, output and register units have unit testbenches
+of their own (``ccl-labels-*``, ``ccl-stats-*``, ``ccl-runs-*``,
+``ccl-out-*``, ``ccl-regs-*``), each against a small model in the
+testbench. Their content is in each unit's design notes.
+
+Each unit has a bound checker in ``dv/ccl/checkers``, and
+``csw_fifo_checker`` and ``csw_skid_checker`` bind to every FIFO and skid
+buffer. Among their assertions:
+
+* the walk: a previous-row run whose start-of-row root is neither the stack
+  top's nor new never occurs, the stack is empty at every row end, no
+  request reaches the label unit while its tables are busy, ready and valid
+  outputs are low in reset;
+* the label unit: no label is allocated while live, the live count and
+  ``alloc_exhausted`` match a per-label shadow, the pool holds every label
+  after a fill or rebuild;
+* the top: markers pass every unit in dispatch order, one job is in the walk
+  at a time, flags and counts agree along the chain, and the pool holds
+  every label at every job end.
+
+Cover points
+------------
+
+The top-level testbench has covergroups on formats and connectivity, error
+kinds, filter and capacity outcomes, unions and completions per row (from the
+model) and overflow. The union-find testbench counts unions and completions
+per row, stack depth, label reuse within a row, a winner that loses later in
+the same row, and two chains of one class in one row, and prints the counts
+as ``CSW_COVER`` lines, because the simulator prints no covergroup report.
+The walk and label checkers hold cover properties for stack depths beyond the
+flop cache and of 16 or more, a pop right after a push, the touched flag
+moving down, chains with two or more losers, replay forwarding, a label freed
+and taken again in one row, overflow and rebuild. The CCL tests do not yet
+run in ``make coverage``, so these are not read back in CI.
+
+Targets
+-------
+
+The throughput and latency targets of the specification are measured in
+``make test`` by ``ccl-measure-typical`` and ``ccl-measure-checkerboard``,
+and the per-row walk bound by the four ``ccl-uf-row-bound`` tests. Each fails
+when its target is missed. The figures are in the README.
+
+Mutants
+-------
+
+The block's 30 mutant rows (M36 to M65) run in ``make mutants``, see the
+mutant notes.
+
+Not run
+-------
+
+* Line and branch coverage of the CCL RTL and its cover points are not part
+  of ``make coverage`` yet.
+* There are no formal proofs of the CCL units.
+* No CCL netlist has been laid out, simulated or proved equal to the RTL.
