@@ -451,6 +451,9 @@ unions of a row (its losing labels) and ``L`` = 16 is the refill latency. A
 row is counted from the cycle after the walk ends row y - 1 (for row 0, from
 the cycle its first run is offered) to the cycle it ends row y. The final
 pass after the last row has no such bound of its own, and the job's
-completion latency covers it. Run extraction takes one cycle a group and one more for the end
-of each row, except that a group holding the ends of k runs takes
-``max(1, k)`` cycles.
+completion latency covers it.
+
+Run rate. Run extraction takes one cycle a group, or one cycle for each event
+of a group that has several, where an event is the end of a run or the end
+of the row. A row of k run ends in g groups therefore takes at most
+``g + k + 1`` cycles there.
