@@ -1,4 +1,20 @@
-# Coswig-HIST
+# Coswig
+
+This repository holds two image-processing blocks of the Coswig family. Each
+has its own top, file list, specification, register header and tests, and an
+integrator can take either one alone.
+
+| Block | Top | What it does | State |
+|---|---|---|---|
+| Coswig-HIST | `csw_hist_large`, `csw_hist_small` | histograms, scatter-add and Mapped Real Transform spectra | release 1.0 |
+| Coswig-CCL | `csw_ccl` | connected-component labeling and blob statistics | feature complete, not released |
+
+Both run on one clock at a 384 MHz target in ASAP7, with AXI4 masters for
+memory and an AXI4-Lite slave and one level interrupt for software. They
+share the pixel fetch unit (`csw_fetch`) and the FIFO, skid buffer and RAM
+wrappers of `rtl/common`.
+
+## Coswig-HIST
 
 Coswig-HIST is an image histogram and scatter-add engine. It reads a region
 of interest over an AXI4 read master, turns each pixel into a bin and a
@@ -16,7 +32,7 @@ level interrupt.
  m_axi AW/W/B <------------------------------------------------------------- csw_out
 ```
 
-## Builds
+### Builds
 
 | Build | Top | Lanes | Bus | Shared bins | Banks | Private bins per lane |
 |---|---|---|---|---|---|---|
@@ -25,7 +41,7 @@ level interrupt.
 
 One clock (384 MHz target in ASAP7) and one synchronous active-low reset.
 
-## Features
+### Features
 
 - Histograms of 8-, 10-, 12- and 16-bit pixels with shift, offset,
   underflow and overflow bins, and a tile grid of any tile size with up to
@@ -46,56 +62,7 @@ One clock (384 MHz target in ASAP7) and one synchronous active-low reset.
 The specification is `doc/interface.rst`, and the register header is
 `include/csw_regs.h`.
 
-## Layout of the repository
-
-| Folder | Contents |
-|---|---|
-| `rtl/` | Verilog-2005 RTL, one module per file; `large.f` and `small.f` list each build |
-| `include/` | register header for software |
-| `doc/` | specification, microarchitecture, unit notes, verification plan, design review, formal proofs, coverage, synthesis |
-| `dv/` | top-level testbench and reference model, unit testbenches, bound checkers, macro model, spectral test cases and their generator |
-| `formal/` | SymbiYosys harnesses and proofs |
-| `model/` | protocol models of the private bins and their flushes |
-| `mutants/` | deliberate test bugs: the table of one-line faults and the scripts that draw, run and prove them |
-| `syn/` | constraints, layout configuration and result summaries |
-| `scripts/` | generator of the twiddle table (`python3 scripts/gen_twiddle_rom.py rtl/csw_twiddle_rom.v`, needs mpmath) |
-| `tools/` | commands of the simulator, synthesis, router and equivalence checker; see `tools/README.rst` |
-
-## Running
-
-The test command is `make ci`, which `.ci/run` calls. It runs:
-
-| Target | What it does |
-|---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds, and Verible's format check of `rtl/` |
-| `make test` | unit and top-level tests on both builds, with the throughput and latency measurements |
-| `make elab` | the synthesis tool reads each build and refuses latches, loops, undriven and multiply driven nets |
-| `make coverage` | every test again under Verilator, line and branch coverage of `rtl/` |
-| `make formal` | SymbiYosys proofs at small sizes |
-| `make mutants` | the 30 deliberate test bugs, each in a copy of the repository against its test |
-
-`.ci/run` on a clean clone with an empty `HOME` passed in 22 minutes on this
-8-core machine, on commit `48518f1`, while gate-level runs shared the
-machine. Pinned to two cores (`taskset`) on commit `9137673`, with other jobs
-on the machine, it passed in 52 minutes. Each coverage build keeps only its
-binary and log, and the build folder stayed under 0.5 GB.
-
-Outside CI:
-
-| Target | What it does |
-|---|---|
-| `make synth` | synthesis of both builds whole, timed at the slow corner |
-| `make pnr` | layout unit by unit, timed at both corners, each routed netlist proved equal to its RTL |
-| `make gls` | each build synthesized whole, then a top-level test and a start from unknown state on the netlist |
-| `make gls-equiv` | the whole synthesized builds proved equal to their RTL |
-| `make formal-extra` | proofs that do not finish within the time-out of `make formal` |
-| `make regress` | the random top-level tests over many seeds (`SEEDS`, `SEED_START`, `REGRESS_TESTS`) |
-| `make model` | protocol models of the private bins |
-| `make spectral-cases` | rewrites the spectral test cases (needs NumPy) |
-
-The tools behind each target are listed in `tools/README.rst`.
-
-## Measured results
+### Measured results
 
 Figures from `make test` on commit `48518f1` (the `top-<build>-measure`,
 `-measure-spectral` and `-measure-direct` tests): 256x256 random 12-bit
@@ -176,7 +143,7 @@ Seed sweep (`make regress`, outside CI, described in `doc/verification.rst`):
 passed, over seeds 1 to 116 for the mixed, error and race tests and 1 to 20
 or 1 to 10 for the others (commits `59311d6` and `3a40dea`).
 
-## Release 1.0
+### Release 1.0
 
 Release 1.0 is the first release of the block. The `VERSION` register reads
 `0x00010000` (major 1, minor 0). It contains every feature of the
@@ -210,7 +177,7 @@ Checks that were not run for this release:
   (the ASAP7 flow has no sign-off deck here), power and IR-drop analysis,
   and scan insertion.
 
-## Known issues
+### Known issues
 
 Each item names its test or run. Tests listed in `dv/known_issues.txt` run
 in `make test` and are reported there, but do not fail it as long as every
@@ -308,3 +275,177 @@ error they print holds the text given in that list.
     blocks without `_next` signals.
   - The combine step's `busy` output and the `CSW_MODE_*` and
     `CSW_FORMAT_16` defines are not used.
+
+## Coswig-CCL
+
+Coswig-CCL finds the connected components (blobs) of a thresholded image in
+one raster pass and writes one statistics record per blob. It reads a region
+of interest over an AXI4 read master, marks each pixel whose value lies in a
+window as foreground, turns each row into runs, and joins the runs of two
+rows at a time with a streaming union-find over a pool of 1,024 recycled
+labels. A blob's record is written over the AXI4 write master as soon as the
+row after its last row shows that it is complete. The block never stores the
+image or a label image. It is a block of its own, with its own top and file
+list (`csw_ccl`, `rtl/ccl.f`), and builds and tests without Coswig-HIST. The
+two blocks share only the pixel fetch (`csw_fetch`) and the FIFO, skid and
+RAM wrappers of `rtl/common`.
+
+```
+ s_axil --> csw_ccl_regs --(job context)--> fetch, runs, walk, out     irq <-- csw_ccl_regs
+               ^ retirement
+ m_axi AR/R --> csw_fetch --> csw_ccl_runs --> csw_ccl_walk <--> csw_ccl_labels
+                                                    |
+                                                    v  gathers, commits, emits
+                                                csw_ccl_stats --> csw_ccl_out --> m_axi AW/W/B
+```
+
+One build is shipped: 16 pixels a group, a 256-bit memory bus, ROIs of up to
+4,096 x 4,096 pixels and 1,024 labels. One clock (384 MHz target in ASAP7)
+and one synchronous active-low reset.
+
+### Features
+
+- 8-, 10-, 12- and 16-bit pixels, a foreground window on the pixel value,
+  and 4- or 8-connectivity chosen per job.
+- Records of 64 bytes: area, bounding box, and the sums of x, y, x^2, y^2,
+  xy and the pixel values, exact for a full 4,096 x 4,096 frame of 16-bit
+  pixels, written in a fixed emission order.
+- One walk step a cycle, with a lookahead that hides the label table reads,
+  an open-class stack whose top entries sit in flops, and an end-of-row
+  replay that forwards among its in-flight entries.
+- A minimum-area filter, an output capacity, and found, written and filtered
+  counts in each completion record.
+- An 8-entry descriptor queue, an 8-entry completion queue reserved at
+  dispatch, a level interrupt, and every error case of the specification
+  (bad descriptor, full queue, read and write response errors, label
+  overflow, unmapped register). Whether a job runs out of labels depends on
+  the image alone, and a job whose every three consecutive rows hold at most
+  1,024 runs cannot.
+
+The specification is `doc/ccl_interface.rst`, the unit interfaces are in
+`doc/ccl_microarchitecture.rst` with design notes per unit in `doc/units/`,
+the test plan is `doc/ccl_verification.rst`, and the register header is
+`include/csw_ccl_regs.h`.
+
+### Status
+
+The block is feature complete and not yet released: every unit of the plan
+is in RTL, wired into `csw_ccl` and tested at the top level, and `VERSION`
+reads `0x00000001`. CI runs its lint, tests, design read and its 30 mutant
+rows. Its line and branch coverage and its formal proofs are not yet part of
+CI, and it has not been laid out, simulated at gate level or proved equal to
+a netlist.
+
+### Measured results
+
+Figures from `make test` on commit `db1fe49`, with a 120-cycle read and write
+response latency and no backpressure. Throughput is the ROI's pixels over the
+cycles from the first read address handshake to the retirement of the job.
+Completion latency runs from the last pixel beat accepted to the interrupt.
+
+| Measurement | Measured | Target | Test |
+|---|---|---|---|
+| Typical mask, 1,024 x 1,024 8-bit, 200 ellipses, 8-connectivity, pixels a cycle | 15.85, 15.87, 15.81 (three seeds) | 14 | `ccl-measure-typical` |
+| Typical mask, completion latency, cycles | 167, 170, 165 | 400 | `ccl-measure-typical` |
+| 512 x 512 checkerboard, 4-connectivity, pixels a cycle | 0.980 | 0.9 | `ccl-measure-checkerboard` |
+| 512 x 512 checkerboard, 8-connectivity, pixels a cycle | 0.979 | 0.9 | `ccl-measure-checkerboard` |
+| Walk, least slack of a row against its cycle bound, cycles | 5 | 0 | `ccl-uf-row-bound-*` |
+
+The walk needs 11 of the 16 cycles that the specification allows it between
+rows for its refill. On the checkerboards the walk, label and statistics
+units alone take 1.02 cycles a pixel (`ccl-uf-row-bound-c4` and `-c8`), so
+the whole block stays close to the walk's own rate there.
+
+Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth-ccl` on commit
+`db1fe49`, details and each unit alone in `doc/ccl_synthesis.rst`): worst
+slack +493.6 ps, 79,497 cells and 98 macros (96 `fakeregfile_128x64`, 2
+`fakeram7_2048x39` for the run buffer). The worst paths are the statistics
+unit's record RAM address, which drives 48 macros.
+
+Mutants (`make mutants MUTANTS="M36 ... M65"` on commit `db1fe49`): of the
+CCL block's 30 rows, 25 were caught by their tests, M36, M50 and M60 were
+proved equivalent by `mutants/prove.sh`, and M53 and M55 are waived with
+their reasons in `mutants/waivers.txt`.
+
+### Known issues
+
+- `make coverage` does not run the CCL tests yet, and no line, branch or
+  cover point figure of the CCL RTL is reported in CI.
+- There are no formal proofs of the CCL units (`make formal` holds none).
+- The CCL block has not been laid out (`make pnr` has no CCL run), simulated
+  at gate level or proved equal to a netlist. The statistics record address
+  drives 48 macros from one register, and only layout will show its timing
+  after buffering.
+- The per-row cycle bound of the walk is checked in the union-find testbench
+  at its ports; the top-level tests check only the whole job's throughput.
+- `irq` is a level, so records that retire close together share one rise of
+  it. `ccl-mixed` checks that every record is reached through the interrupt,
+  and not that each job has a rise of its own.
+- Write bursts group the records that are waiting, 1 to 4 of them. A
+  capacity that cuts a job's records short in the middle of what could have
+  been one burst is reached only by chance in `ccl-filter`.
+- The statistics record RAM is not cleared. A record is right because the
+  walk always sends a label's first command as a fresh commit, which the
+  union-find and top-level tests check through the records only.
+- The cover properties of the walk for a stack top still being fetched and
+  for an allocation waiting for a label on its way through the free FIFO were
+  never hit in a probe over every CCL test: the stack refill and the free
+  FIFO's bypass keep up in every case tried.
+- The top-level checker binds to three internal names of the walk and label
+  units (`marker_push`, `final_go`, `live_reg`).
+- The register slave and its byte merge repeat the logic of Coswig-HIST's
+  `csw_regs`, and the CCL top-level testbench repeats its register driver,
+  because each block is built without the other's files; a shared slave in
+  `rtl/common` would serve both.
+- The run extraction was tested with 16 lanes only, the shipped value, and
+  `csw_ccl_out` supports only the 256-bit bus.
+
+## Layout of the repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | Verilog-2005 RTL, one module per file; `large.f` and `small.f` list the HIST builds, `ccl.f` the CCL block |
+| `include/` | register headers for software, `csw_regs.h` and `csw_ccl_regs.h` |
+| `doc/` | for each block its specification, microarchitecture, verification plan and synthesis notes (the CCL ones named `ccl_*`), unit notes of both, the design review of both plans, and the HIST formal proofs and coverage |
+| `dv/` | the HIST top-level testbench and reference model (`dv/tb`, `dv/model`), the CCL ones with its mask library and bound checkers (`dv/ccl`), unit testbenches of both (`dv/units`), the HIST bound checkers and the shared FIFO and skid checkers (`dv/checkers`), macro models, spectral test cases and their generator |
+| `formal/` | SymbiYosys harnesses and proofs |
+| `model/` | protocol models of the private bins and their flushes |
+| `mutants/` | deliberate test bugs: the table of one-line faults and the scripts that draw, run and prove them |
+| `syn/` | constraints, layout configuration and result summaries |
+| `scripts/` | generator of the twiddle table (`python3 scripts/gen_twiddle_rom.py rtl/csw_twiddle_rom.v`, needs mpmath) |
+| `tools/` | commands of the simulator, synthesis, router and equivalence checker; see `tools/README.rst` |
+
+## Running
+
+The test command is `make ci`, which `.ci/run` calls. It runs:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both HIST builds and on `csw_ccl`, and Verible's format check of `rtl/` |
+| `make test` | unit and top-level tests of both blocks (HIST on both builds), with the throughput and latency measurements |
+| `make elab` | the synthesis tool reads each HIST build and `csw_ccl` and refuses latches, loops, undriven and multiply driven nets |
+| `make coverage` | every HIST test again under Verilator, line and branch coverage of the HIST RTL |
+| `make formal` | SymbiYosys proofs of HIST units at small sizes |
+| `make mutants` | the 60 deliberate test bugs, 30 a block, each in a copy of the repository against its test |
+
+`.ci/run` on a clean clone with an empty `HOME` passed in 22 minutes on this
+8-core machine, on commit `48518f1`, while gate-level runs shared the
+machine. Pinned to two cores (`taskset`) on commit `9137673`, with other jobs
+on the machine, it passed in 52 minutes. Each coverage build keeps only its
+binary and log, and the build folder stayed under 0.5 GB.
+
+Outside CI:
+
+| Target | What it does |
+|---|---|
+| `make synth` | synthesis of both HIST builds whole, timed at the slow corner |
+| `make synth-ccl` | synthesis of the CCL block whole, timed at the slow corner |
+| `make pnr` | layout of the HIST units one by one, timed at both corners, each routed netlist proved equal to its RTL |
+| `make gls` | each HIST build synthesized whole, then a top-level test and a start from unknown state on the netlist |
+| `make gls-equiv` | the whole synthesized HIST builds proved equal to their RTL |
+| `make formal-extra` | proofs that do not finish within the time-out of `make formal` |
+| `make regress` | the random HIST top-level tests over many seeds (`SEEDS`, `SEED_START`, `REGRESS_TESTS`) |
+| `make model` | protocol models of the private bins |
+| `make spectral-cases` | rewrites the spectral test cases (needs NumPy) |
+
+The tools behind each target are listed in `tools/README.rst`.
