@@ -1202,6 +1202,177 @@ package csw_ccl_tb_env_pkg;
       end
     endtask
 
+    // CORNER CASES
+    // Row 0 holds 1,000 single pixels in its right half and row 1 holds 1,024 single
+    // pixels left of them, so every class of row 0 is still live while row 1 takes
+    // fresh labels, and the 25th of them finds the pool of 1,024 exhausted.
+    function csw_ccl_mask_t second_row_overflow_mask();
+      csw_ccl_mask_t fg = new[4096 * 2];
+      for (int i = 0; i < 1000; i++) fg[2096+2*i] = 1;
+      for (int i = 0; i < 1024; i++) fg[4096+2*i] = 1;
+      return fg;
+    endfunction
+
+    // Row 0 holds a comb of teeth single pixels and then isolated single pixels, and
+    // row 1 one run under the comb, so row 1 joins teeth classes and completes the
+    // isolated ones.
+    function csw_ccl_mask_t union_row_mask(int teeth, int isolated);
+      csw_ccl_mask_t fg = new[1400 * 2];
+      for (int i = 0; i < teeth; i++) fg[2*i] = 1;
+      for (int i = 0; i < isolated; i++) fg[700+2*i] = 1;
+      for (int x = 0; x <= 2 * (teeth - 1); x++) fg[1400+x] = 1;
+      return fg;
+    endfunction
+
+    task clear_errors();
+      registers.write_okay(REG_ERROR, 32'h1F);
+      scoreboard.error_base = scoreboard.retired;
+      scoreboard.queue_overflow_expected = 0;
+    endtask
+
+    function int unmapped_address();
+      case ($urandom_range(0, 3))
+        0: return $urandom_range('h01C, 'h0FC) & ~3;
+        1: return $urandom_range('h128, 'h17C) & ~3;
+        2: return $urandom_range('h184, 'h1FC) & ~3;
+        default: return $urandom_range('h214, 'hFFC) & ~3;
+      endcase
+    endfunction
+
+    // One error bit set alone, then an unmapped read and write, which answer
+    // SLVERR and leave ERROR as it was
+    task unmapped_with_error(csw_ccl_job job, int bit_index, string cause);
+      bit [31:0] set_bits;
+      bit [31:0] kept_bits;
+      bit [31:0] value;
+      bit [1:0] response;
+      int address;
+      clear_errors();
+      run_one(job);
+      registers.read_okay(REG_ERROR, set_bits);
+      if (set_bits != 32'(1) << bit_index) begin
+        csw_ccl_log::error($sformatf("ERROR %h after %s alone", set_bits, cause));
+      end
+      address = unmapped_address();
+      registers.read(address, value, response);
+      if (response != RESP_SLVERR || value != 0) begin
+        csw_ccl_log::error($sformatf(
+                           "unmapped read %h answered %0d data %h", address, response, value));
+      end
+      scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_READ, set_bits[4:0]);
+      address = unmapped_address();
+      registers.write(address, $urandom(), 4'hF, response);
+      if (response != RESP_SLVERR) begin
+        csw_ccl_log::error($sformatf("unmapped write %h answered %0d", address, response));
+      end
+      scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_WRITE, set_bits[4:0]);
+      registers.read_okay(REG_ERROR, kept_bits);
+      if (kept_bits != set_bits) begin
+        csw_ccl_log::error($sformatf(
+                           "ERROR %h after unmapped accesses, was %h after %s", kept_bits, set_bits, cause
+                           ));
+      end
+    endtask
+
+    task test_corners();
+      csw_ccl_job jobs[$];
+      csw_ccl_job job;
+      bit fg[];
+      int teeth[6] = '{300, 300, 300, 300, 2, 4};
+      int isolated[6] = '{0, 1, 4, 300, 300, 300};
+      axi.set_random(1);
+
+      // Label overflow in row 1 in both connectivities, once behind a read error in
+      // row 1 that comes after the overflowing step
+      fg = second_row_overflow_mask();
+      jobs.push_back(mask_job(0, 0, 4096, 2, fg, "overflow in row 1"));
+      jobs.push_back(mask_job(2, 1, 4096, 2, fg, "overflow in row 1"));
+      job = mask_job(0, 1, 4096, 2, fg, "overflow in row 1 and read error");
+      job.read_error_beat = job.row_beats(0) + 40;
+      jobs.push_back(job);
+      jobs.push_back(random_job());
+      run_jobs(jobs);
+      for (int i = 0; i < 3; i++) begin
+        if (jobs[i].model.overflow_row != 1 || !jobs[i].model.label_overflow) begin
+          csw_ccl_log::error($sformatf("the model puts the overflow of %s in row %0d",
+                                       jobs[i].describe(), jobs[i].model.overflow_row));
+        end
+      end
+      if (jobs[2].error_kind() != KIND_READ_OVERFLOW) begin
+        csw_ccl_log::error($sformatf("%s ended as kind %0d", jobs[2].describe(),
+                                     jobs[2].error_kind()));
+      end
+
+      // Rows of 256 unions or more with few to many completions, and rows of 256
+      // completions with one or a few unions
+      jobs.delete();
+      foreach (teeth[i]) begin
+        fg = union_row_mask(teeth[i], isolated[i]);
+        jobs.push_back(mask_job(i % 4, i % 2, 1400, 2, fg, "unions in one row"));
+      end
+      run_jobs(jobs);
+      foreach (jobs[i]) begin
+        if (jobs[i].model.unions[1] != teeth[i] - 1 ||
+            jobs[i].model.completions[1] != isolated[i]) begin
+          csw_ccl_log::error($sformatf("the model finds %0d unions and %0d completions in row 1 of %s",
+                                       jobs[i].model.unions[1], jobs[i].model.completions[1],
+                                       jobs[i].describe()));
+        end
+      end
+
+      // Capacity 0 with nothing found and with every blob filtered, and a capacity
+      // met exactly while some blobs are filtered
+      jobs.delete();
+      fg = new[64 * 8];
+      job = mask_job(1, 0, 64, 8, fg, "capacity 0, empty mask");
+      job.capacity = 0;
+      jobs.push_back(job);
+      random_blobs(64, 8, 30, fg);
+      job = mask_job(0, 1, 64, 8, fg, "capacity 0, all filtered");
+      job.capacity = 0;
+      job.min_area = 25'h1FF_FFFF;
+      jobs.push_back(job);
+      for (int attempt = 0; attempt < 20; attempt++) begin
+        int kept;
+        random_blobs(64, 16, 30, fg);
+        job = mask_job(3, attempt % 2, 64, 16, fg, "capacity met, some filtered");
+        job.min_area = 3;
+        scoreboard.run_model(job);
+        kept = int'(job.model.found_count - job.model.filtered_count);
+        if (kept > 0 && job.model.filtered_count > 0) begin
+          job.capacity = 24'(kept);
+          break;
+        end
+      end
+      jobs.push_back(job);
+      run_jobs(jobs);
+      if (jobs[0].model.found_count != 0 || jobs[1].model.found_count == 0 ||
+          jobs[1].model.filtered_count != jobs[1].model.found_count ||
+          jobs[2].model.filtered_count == 0 ||
+          jobs[2].model.found_count - jobs[2].model.filtered_count != jobs[2].capacity) begin
+        csw_ccl_log::error("a capacity job missed its case");
+      end
+
+      // Unmapped accesses while each job error bit is set alone
+      job = random_job();
+      job.destination += 32;
+      unmapped_with_error(job, 1, "a bad descriptor");
+      random_blobs(300, 10, 30, fg);
+      job = mask_job(1, 1, 300, 10, fg, "read error");
+      job.read_error_beat = job.row_beats(0) * 4 + 1;
+      unmapped_with_error(job, 2, "a read error");
+      random_blobs(80, 30, 25, fg);
+      job = mask_job(2, 0, 80, 30, fg, "write error");
+      scoreboard.run_model(job);
+      if (job.model.written_count == 0) csw_ccl_log::error("write error job writes no record");
+      job.write_error_record = $urandom_range(0, job.model.written_count - 1);
+      unmapped_with_error(job, 3, "a write error");
+      fg = checkerboard(4096, 1, 0);
+      unmapped_with_error(mask_job(0, 0, 4096, 1, fg, "overflow checkerboard"), 4,
+                          "a label overflow");
+      clear_errors();
+    endtask
+
     // BACK TO BACK
     // Every format in both connectivities, under random backpressure
     task test_mixed();

@@ -361,6 +361,7 @@ module tb_ccl;
       "label-overflow": env.test_label_overflow();
       "unmapped": env.test_unmapped();
       "errors": env.test_errors();
+      "corners": env.test_corners();
       "reset": test_reset();
       "measure-typical": env.test_measure_typical();
       "measure-checkerboard": env.test_measure_checkerboard();

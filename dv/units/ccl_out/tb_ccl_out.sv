@@ -3,7 +3,8 @@
 `include "csw_ccl_defs.vh"
 
 module tb;
-  parameter int MODE = 0;  // 0 random jobs, 1 rate, 2 reset under traffic, 3 short jobs
+  // 0 random jobs, 1 rate, 2 reset under traffic, 3 short jobs, 4 write response backlog
+  parameter int MODE = 0;
   parameter int JOBS = 120;
   parameter int WATCHDOG_CYCLES = 2000000;
 
@@ -170,7 +171,9 @@ module tb;
   int wready_percent = 70;
   int bvalid_percent = 70;
   int rec_valid_percent = 80;
+  int latency_min = 1;
   int latency_max = 30;
+  int responses_waiting_max = 0;
   longint first_record_time = -1;
   longint last_retire_time = -1;
 
@@ -390,7 +393,7 @@ module tb;
         end
       end
       responses.push_back('{job: j, error: (($urandom % 100) < error_percent),
-                            time_ready: cycle + 1 + ($urandom % latency_max)});
+                            time_ready: cycle + latency_min + ($urandom % latency_max)});
     end
   endtask
 
@@ -419,6 +422,10 @@ module tb;
         m_axi_bresp = responses[0].error ? 2'b10 : 2'b00;
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (responses.size() > responses_waiting_max) responses_waiting_max = responses.size();
   end
 
   // RETIREMENT CHECK
@@ -536,6 +543,20 @@ module tb;
         end
         add_random_jobs(JOBS / 5);
         wait_done();
+      end
+      4: begin
+        // Write responses held back for hundreds of cycles behind spaced records, so
+        // that every entry of the 32-entry retirement queue holds a burst and bursts
+        // and markers wait for room
+        rec_valid_percent = 10;
+        latency_min = 600;
+        latency_max = 200;
+        for (int j = 0; j < JOBS; j++) add_job(48 + $urandom % 32, $urandom % 2 ? 0 : 10, 1000, 50);
+        wait_done();
+        $display("CSW_MEASURE ccl-out most write responses waiting %0d", responses_waiting_max);
+        if (responses_waiting_max < 32)
+          fail($sformatf("at most %0d write responses waited, the queue never filled",
+                         responses_waiting_max));
       end
       default: begin
         // Many short jobs, most with nothing to write

@@ -8,12 +8,14 @@ CCL_OUT_MODE_random := -GMODE=0 -GJOBS=150
 CCL_OUT_MODE_rate := -GMODE=1
 CCL_OUT_MODE_reset := -GMODE=2 -GJOBS=100
 CCL_OUT_MODE_short := -GMODE=3 -GJOBS=300
+CCL_OUT_MODE_backlog := -GMODE=4 -GJOBS=6
 CCL_OUT_SEED_random := 51
 CCL_OUT_SEED_rate := 52
 CCL_OUT_SEED_reset := 53
 CCL_OUT_SEED_short := 54
+CCL_OUT_SEED_backlog := 55
 
-CCL_OUT_TESTS := $(foreach mode,random rate reset short,ccl-out-$(mode))
+CCL_OUT_TESTS := $(foreach mode,random rate reset short backlog,ccl-out-$(mode))
 TESTS += $(CCL_OUT_TESTS)
 
 $(addprefix test-,$(CCL_OUT_TESTS)): test-ccl-out-%:
