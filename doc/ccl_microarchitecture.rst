@@ -47,7 +47,8 @@ fields they need in a context FIFO and assert their own ``job_ready`` port
 ``out_job_ready`` at the top) while that FIFO has room and ``rst_n`` is high.
 It depends only on the unit's own FIFO level, never on ``job_push``.
 csw_ccl_regs pushes only when all four are high and ``INIT_DONE`` is set. A
-unit pops its context at the job's marker (csw_ccl_out at retirement). An
+unit pops its context at the job's marker, and csw_ccl_out counts a job
+against its ``job_ready`` until the job retires. An
 empty job carries its descriptor's raw ``WIDTH`` and ``HEIGHT``, which may be
 0 or above the maximum, and fetch and runs pass it as a marker alone
 whatever they hold.

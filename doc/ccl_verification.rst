@@ -123,6 +123,9 @@ Test                           Content
                                top of the address space
 ``ccl-filter``                 area filters and capacities, capacity 0 and a capacity reached
                                in the middle of a job's records
+``ccl-corners``                label overflow in row 1, rows of 256 unions and completions,
+                               capacity 0 with no blob or every blob filtered, a capacity met
+                               exactly, unmapped accesses beside each error bit
 ``ccl-mixed``                  20 back-to-back jobs mixing connectivities and formats under
                                random read and write backpressure, in order, with the interrupt
 ``ccl-bad-descriptor``         every descriptor check, between good jobs
@@ -193,10 +196,28 @@ Mutants
 The block's 30 mutant rows (M36 to M65) run in ``make mutants``, see the
 mutant notes.
 
+Coverage outside CI
+-------------------
+
+The CCL tests are not yet part of ``make coverage``. We ran them once by
+hand through the same Verilator flow (``SIM=dv/coverage/sim.sh`` as
+``make coverage`` sets it, every ``test-ccl-*`` target, merged as
+``dv/coverage/report.sh`` merges) on the tests of commit ``c18f5d4``. Every
+CCL test passed under Verilator. The CCL RTL reached 1,152 of its 1,155
+lines (99.7%) and 464 of its 465 branches (99.8%). The misses are the
+default arm of the walk's state case, which no reset or transition reaches,
+and the walk's register that holds a row-end request while the label unit is
+busy, which the label unit never is at a row end. Of the 235 cover points of
+the CCL benches and checkers, 12 were never hit: ten are covergroup crosses
+that cannot occur (a burst that would cross 256 bytes, a capacity outcome
+with no kept record), and two are walk cover properties (a stack top still
+being fetched, an allocation waiting for a label on its way through the free
+FIFO) that the stack refill and the free FIFO's bypass keep from occurring.
+
 Not run
 -------
 
-* Line and branch coverage of the CCL RTL and its cover points are not part
-  of ``make coverage`` yet.
+* Line and branch coverage of the CCL RTL and its cover points are not
+  checked in CI, and the figures above come from one run by hand.
 * There are no formal proofs of the CCL units.
 * No CCL netlist has been laid out, simulated or proved equal to the RTL.
