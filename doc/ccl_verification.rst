@@ -214,6 +214,20 @@ with no kept record), and two are walk cover properties (a stack top still
 being fetched, an allocation waiting for a label on its way through the free
 FIFO) that the stack refill and the free FIFO's bypass keep from occurring.
 
+Seed sweep outside CI
+---------------------
+
+On the tests and RTL of commit ``b7b5a94`` we ran the random and stress
+tests once more by hand on seeds 1001 to 1016, each test's own command with
+only its seed changed (the seed of its random start state too, where it has
+one): ``ccl-uf-random``, ``-random-full``, ``-random-pool16``, ``-stall``,
+``-long-stall``, ``-read-error``, ``-reset``, ``-deep`` and
+``-back-to-back``, and at the top level ``ccl-random``, ``-mixed``,
+``-read-error``, ``-write-error``, ``-label-overflow``, ``-reset``,
+``-errors``, ``-corners``, ``-mixed-random-init``, ``-reset-random-init``,
+``-filter``, ``-masks``, ``-sizes`` and ``-queue-overflow``. All 368 runs
+passed. There is no make target for this sweep yet.
+
 Not run
 -------
 
