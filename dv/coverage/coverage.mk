@@ -3,8 +3,8 @@ COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_COVER_WAIVERS := dv/coverage/cover_waivers.txt
 COV_LIMIT := 90
 
-# The CCL block's tests join coverage once every CCL unit is covered by them, so
-# they are left out here for now.
+# The CCL block's tests are left out, because the exclusions, cover waivers and
+# build names of the report hold the HIST RTL only.
 # The two top-level testbenches take longest to build, so a test of each starts first.
 # The lists are expanded late, because test fragments included after this one add to TESTS.
 COV_TESTS = $(filter-out ccl-%,$(TESTS))
