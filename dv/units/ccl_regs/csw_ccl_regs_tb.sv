@@ -227,7 +227,7 @@ module tb #(
     stall_cycles = 0;
   endfunction
 
-  // Descriptor check as the interface specification states it.
+  // DESCRIPTOR CHECK
   function automatic bit expect_bad(input desc_t d);
     int pixel_bytes;
     pixel_bytes = (d.format == 0) ? 1 : 2;
@@ -359,7 +359,7 @@ module tb #(
   // CYCLE MONITOR
   // Inputs change at the falling edge. Shortly after it the monitor knows
   // every event of the next rising edge and applies them to the model in
-  // the order the specification gives for requests that meet.
+  // the order that holds where requests meet.
   // ---------------------------------------------------------------------
 
   bit [11:0] write_addr;
