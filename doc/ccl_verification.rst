@@ -226,7 +226,12 @@ one): ``ccl-uf-random``, ``-random-full``, ``-random-pool16``, ``-stall``,
 ``-read-error``, ``-write-error``, ``-label-overflow``, ``-reset``,
 ``-errors``, ``-corners``, ``-mixed-random-init``, ``-reset-random-init``,
 ``-filter``, ``-masks``, ``-sizes`` and ``-queue-overflow``. All 368 runs
-passed. There is no make target for this sweep yet.
+passed.
+
+``make regress-ccl`` now runs the same sweep: every test of
+``CCL_REGRESS_TESTS`` (the list above by default) on ``SEEDS`` seeds from
+``SEED_START``, with each test's seed replaced by ``CCL_SEED``, and a log
+folder per seed.
 
 Not run
 -------

@@ -18,7 +18,7 @@ ccl_seed = $(word 2,$(subst :, ,$(1)))
 define ccl_test_rule
 TESTS += ccl-$(1)$(if $(3),-random-init)
 test-ccl-$(1)$(if $(3),-random-init):
-	@dv/scripts/run_sim.sh ccl-$(1)$(if $(3),-random-init) $$(LOG_DIR) $(2) tb_ccl \
+	@dv/scripts/run_sim.sh ccl-$(1)$(if $(3),-random-init) $$(LOG_DIR) $$(or $$(CCL_SEED),$(2)) tb_ccl \
 	  $$(CCL_SIM_FILES) $(3) +TEST=$(1); \
 	status=$$$$?; \
 	grep -h '^CSW_MEASURE' $$(LOG_DIR)/ccl-$(1)$(if $(3),-random-init).log; \
@@ -28,5 +28,6 @@ endef
 $(foreach test,$(CCL_TOP_TESTS),$(eval $(call ccl_test_rule,$(call ccl_name,$(test)),$(call ccl_seed,$(test)))))
 
 # The mixed and reset tests again with every state bit of the design starting random
-$(eval $(call ccl_test_rule,mixed,205,$$(call sim_random_init,205,csw_ccl)))
-$(eval $(call ccl_test_rule,reset,214,$$(call sim_random_init,214,csw_ccl)))
+# CCL_SEED, when set, replaces every test's own seed (see regress-ccl).
+$(eval $(call ccl_test_rule,mixed,205,$$(call sim_random_init,$$(or $$(CCL_SEED),205),csw_ccl)))
+$(eval $(call ccl_test_rule,reset,214,$$(call sim_random_init,$$(or $$(CCL_SEED),214),csw_ccl)))

@@ -61,7 +61,8 @@ CCL_UF_TESTS := $(addprefix ccl-uf-,smoke all4x4-c4 all4x4-c8 random random-full
   overflow-pool8 overflow-pool12 overflow-pool16 back-to-back)
 TESTS += $(CCL_UF_TESTS)
 
-ccl_uf_seed = $(filter-out -G%,$(CCL_UF_$(1)))
+# CCL_SEED, when set, replaces every test's own seed (see regress-ccl).
+ccl_uf_seed = $(or $(CCL_SEED),$(filter-out -G%,$(CCL_UF_$(1))))
 # Every state bit of the three units starts at a random value.
 ccl_uf_random_init = $(foreach unit,csw_ccl_walk csw_ccl_labels csw_ccl_stats,\
   $(call sim_random_init,$(1),$(unit)))

@@ -448,6 +448,7 @@ Outside CI:
 | `make gls-equiv` | the whole synthesized HIST builds proved equal to their RTL |
 | `make formal-extra` | proofs that do not finish within the time-out of `make formal` |
 | `make regress` | the random HIST top-level tests over many seeds (`SEEDS`, `SEED_START`, `REGRESS_TESTS`) |
+| `make regress-ccl` | the random and stress CCL tests over many seeds (`SEEDS`, `SEED_START`, `CCL_REGRESS_TESTS`) |
 | `make model` | protocol models of the private bins |
 | `make spectral-cases` | rewrites the spectral test cases (needs NumPy) |
 
