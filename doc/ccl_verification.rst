@@ -231,7 +231,8 @@ passed.
 ``make regress-ccl`` now runs the same sweep: every test of
 ``CCL_REGRESS_TESTS`` (the list above by default) on ``SEEDS`` seeds from
 ``SEED_START``, with each test's seed replaced by ``CCL_SEED``, and a log
-folder per seed.
+folder per seed. ``make regress-ccl SEEDS=16 SEED_START=1001`` on commit
+``9af2f47`` passed all 368 runs.
 
 Not run
 -------
