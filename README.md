@@ -362,7 +362,7 @@ slack +493.6 ps, 79,497 cells and 98 macros (96 `fakeregfile_128x64`, 2
 `fakeram7_2048x39` for the run buffer). The worst paths are the statistics
 unit's record RAM address, which drives 48 macros.
 
-Mutants (`make mutants MUTANTS="M36 ... M65"` on commit `db1fe49`): of the
+Mutants (`make mutants` in the run of `.ci/run` on commit `04cfe40`): of the
 CCL block's 30 rows, 25 were caught by their tests, M36, M50 and M60 were
 proved equivalent by `mutants/prove.sh`, and M53 and M55 are waived with
 their reasons in `mutants/waivers.txt`.
@@ -431,11 +431,15 @@ The test command is `make ci`, which `.ci/run` calls. It runs:
 | `make formal` | SymbiYosys proofs of HIST units at small sizes |
 | `make mutants` | the 60 deliberate test bugs, 30 a block, each in a copy of the repository against its test |
 
-`.ci/run` on a clean clone with an empty `HOME` passed in 22 minutes on this
-8-core machine, on commit `48518f1`, while gate-level runs shared the
-machine. Pinned to two cores (`taskset`) on commit `9137673`, with other jobs
-on the machine, it passed in 52 minutes. Each coverage build keeps only its
-binary and log, and the build folder stayed under 0.5 GB.
+`.ci/run` on a clean clone with an empty `HOME` passed in 19 minutes on this
+8-core machine, on commit `04cfe40`, with both blocks: 255 tests passed and
+the one HIST known issue failed as listed, and every one of the 60 mutant
+rows was killed, proved equivalent or waived. Before the CCL block, the run
+took 22 minutes on commit `48518f1`, and 52 minutes pinned to two cores
+(`taskset`) on commit `9137673` with other jobs on the machine; the CCL
+block's share has not been timed on two cores. Each coverage build keeps
+only its binary and log, and the build folder stayed under 0.5 GB on
+`48518f1`.
 
 Outside CI:
 
