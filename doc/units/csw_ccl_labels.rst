@@ -241,7 +241,7 @@ Synthesis
 
 ``make synth SYNTH_UNITS=csw_ccl_labels SYNTH_BUILDS=ccl`` builds the unit
 alone with its shipped parameters at the slow corner, with 30% of the period
-taken by every input. It met 2,604 ps with 1,311 ps of slack, in 2,156 cells
+taken by every input. On commit ``db1fe49`` it met 2,604 ps with 1,311 ps of slack, in 2,156 cells
 and 40 register-file macros. The worst path runs from ``free_label`` through
 the push routing into the head register, and the estimate gives the unit a
 shortest period of 500 ps.

@@ -138,6 +138,6 @@ data channel's two beats a record.
 Timing
 ------
 
-``make synth SYNTH_UNITS=csw_ccl_out SYNTH_BUILDS=ccl`` gave 12,850 cells and
+``make synth SYNTH_UNITS=csw_ccl_out SYNTH_BUILDS=ccl`` on commit ``db1fe49`` gave 12,850 cells and
 a worst setup slack of 1,147 ps at 2,604 ps, before placement, on a path
 from ``job_push`` into the context FIFO. The unit has not been laid out.

@@ -107,7 +107,8 @@ Dispatch therefore runs at one job every two cycles at most. A push
 reaches the candidate one cycle after the edge at which it takes effect.
 
 Synthesized alone with the shipped parameters at the slow corner
-(``make synth SYNTH_UNITS=csw_ccl_regs SYNTH_BUILDS=ccl``), the unit has
+(``make synth SYNTH_UNITS=csw_ccl_regs SYNTH_BUILDS=ccl`` on commit
+``db1fe49``), the unit has
 10,885 cells and meets the clock with 917 ps of slack. Its worst path runs
 from the ``fetch_job_ready`` input to the ``job_push`` output.
 

@@ -193,6 +193,6 @@ Timing
 ------
 
 ``make synth SYNTH_UNITS=csw_ccl_runs SYNTH_BUILDS=ccl`` synthesizes the unit
-alone at the slow corner with the block's SDC. It gave 19,299 cells and a
+alone at the slow corner with the block's SDC. On commit ``db1fe49`` it gave 19,299 cells and a
 worst setup slack of 1,151 ps at 2,604 ps, before placement, on a path from
 the ``job_width`` input into the context FIFO. The unit has not been laid out.

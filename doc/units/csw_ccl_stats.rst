@@ -199,7 +199,7 @@ Test                        Content
 cycles from an emit's acceptance to its record.
 
 The unit alone, with ``LABELS`` 1,024, was synthesized by ``make synth
-SYNTH_UNITS=csw_ccl_stats SYNTH_BUILDS=ccl`` at the slow corner and the
+SYNTH_UNITS=csw_ccl_stats SYNTH_BUILDS=ccl`` on commit ``db1fe49`` at the slow corner and the
 2,604 ps period: 24,624 cells and 48 ``fakeregfile_128x64`` macros, with a
 worst slack of 511 ps, from the s2 label through its unbuffered 49-load
 inverter to the s3 label. The other 193 of the 200 worst endpoints are the

@@ -264,8 +264,8 @@ Hazards
 Timing
 ------
 
-``make synth SYNTH_UNITS=csw_ccl_walk SYNTH_BUILDS=ccl`` at the slow corner
-gave 8,572 cells and 10 macros, with a worst slack of 807.2 ps on the port
+``make synth SYNTH_UNITS=csw_ccl_walk SYNTH_BUILDS=ccl`` on commit ``db1fe49``
+at the slow corner gave 8,572 cells and 10 macros, with a worst slack of 807.2 ps on the port
 paths from ``alloc_valid`` to ``free_valid`` and from ``alloc_label`` to
 ``lastrun_wr_label`` under the 30% port budgets of the SDC. The synthesis
 estimate gives the unit a shortest period of 960 ps, against 2,604 ps. The step loop is one compare
