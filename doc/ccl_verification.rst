@@ -94,8 +94,9 @@ Top-level testbench
 ``dv/ccl/tb`` tests ``csw_ccl`` through its ports, on the pattern of the
 Coswig-HIST testbench, with plain classes:
 
-* ``csw_ccl_register_driver`` performs AXI4-Lite accesses with address and
-  data in random order.
+* ``csw_register_driver``, shared with the Coswig-HIST testbench in
+  ``dv/common``, performs AXI4-Lite accesses with address and data in random
+  order.
 * ``csw_ccl_axi_memory`` serves both masters with random or fixed latency and
   random backpressure on every channel, injects SLVERR on a chosen read beat
   or write burst, and checks every burst: ID 0, INCR, size 5, the fixed

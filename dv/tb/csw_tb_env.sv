@@ -1,5 +1,6 @@
 package csw_tb_env_pkg;
   import csw_model_pkg::*;
+  import csw_register_pkg::*;
   import csw_tb_pkg::*;
 
   localparam int COMPLETION_BASE = 80;  // direct jobs, cycles beyond beats and write latency

@@ -2,6 +2,7 @@
 
 module tb;
   import csw_model_pkg::*;
+  import csw_register_pkg::*;
   import csw_tb_pkg::*;
   import csw_tb_env_pkg::*;
 

@@ -1,4 +1,4 @@
-TOP_TB_FILES := dv/tb/csw_tb_if.sv dv/model/csw_model_pkg.sv dv/tb/csw_tb_pkg.sv \
+TOP_TB_FILES := dv/common/csw_bus_if.sv dv/common/csw_register_pkg.sv dv/model/csw_model_pkg.sv dv/tb/csw_tb_pkg.sv \
   dv/tb/csw_tb_env.sv dv/tb/csw_tb_top.sv
 TOP_CHECKERS := $(sort $(wildcard dv/checkers/*_checker.sv)) $(sort $(wildcard dv/checkers/*_bind.sv))
 TOP_MACROS := dv/macros/fakeregfile_128x64.v

@@ -1,14 +1,15 @@
 package csw_ccl_tb_env_pkg;
   import csw_ccl_model_pkg::*;
   import csw_ccl_masks_pkg::*;
+  import csw_register_pkg::*;
   import csw_ccl_tb_pkg::*;
 
   class csw_ccl_env;
     csw_ccl_memory memory;
     csw_ccl_scoreboard scoreboard;
-    csw_ccl_register_driver registers;
+    csw_register_driver registers;
     csw_ccl_axi_memory axi;
-    virtual csw_ccl_axil_if axil_vif;
+    virtual csw_axil_if axil_vif;
 
     longint unsigned next_source = 64'h00_1000_0000;
     longint unsigned next_destination = 64'h40_0000_0000;
@@ -19,7 +20,7 @@ package csw_ccl_tb_env_pkg;
     int retirement_checks = 0;
     bit [31:0] staged[int];  // descriptor registers as last written
 
-    function new(virtual csw_ccl_axil_if axil_vif, virtual csw_ccl_axi_if axi_vif);
+    function new(virtual csw_axil_if axil_vif, virtual csw_axi_if axi_vif);
       this.axil_vif = axil_vif;
       memory = new();
       scoreboard = new();
@@ -236,7 +237,7 @@ package csw_ccl_tb_env_pkg;
       write_descriptor(job, $urandom_range(0, 3) == 0);
       scoreboard.add_job(job);
       registers.write(REG_DESC_PUSH, $urandom(), 4'($urandom_range(1, 15)), response);
-      if (response != RESP_OKAY) csw_ccl_log::error($sformatf("push answered %0d", response));
+      if (response != RESP_OKAY) csw_log::error($sformatf("push answered %0d", response));
     endtask
 
     task read_status(output bit [31:0] status);
@@ -252,7 +253,7 @@ package csw_ccl_tb_env_pkg;
       registers.read_okay(REG_DONE_FOUND, found);
       registers.read_okay(REG_DONE_WRITTEN, written);
       registers.read_okay(REG_DONE_FILTERED, filtered);
-      if (!head[RECORD_VALID]) csw_ccl_log::error($sformatf("DONE_HEAD %h without VALID", head));
+      if (!head[RECORD_VALID]) csw_log::error($sformatf("DONE_HEAD %h without VALID", head));
       scoreboard.check_record(head, found, written, filtered);
       registers.write_okay(REG_DONE_POP, 1);
     endtask
@@ -268,7 +269,7 @@ package csw_ccl_tb_env_pkg;
       if ((status & ~32'h010F_0F07) != 0 || queued > 8 || waiting > 8 ||
           status[STATUS_DESC_FULL] != (queued == 8) || running < 0 ||
           pushed - queued - popped > 8 || status[STATUS_BUSY] != (running > 0)) begin
-        csw_ccl_log::error(
+        csw_log::error(
             $sformatf("STATUS %h %s, with %0d pushed and %0d popped", status, when, pushed, popped
             ));
       end
@@ -293,13 +294,13 @@ package csw_ccl_tb_env_pkg;
       done_before = done_count(status_before);
       done_after  = done_count(status_after);
       if (done_after < done_before) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "DONE_COUNT fell from %0d to %0d with no pop", done_before, done_after));
       end
       lowest  = scoreboard.error_bits_through(scoreboard.retired + done_before);
       highest = scoreboard.error_bits_through(scoreboard.retired + done_after);
       if ((lowest & ~error_bits[4:0]) != 0 || (error_bits & ~32'(highest)) != 0) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "ERROR %h after %0d retirements, expected %h to %h",
                            error_bits,
                            scoreboard.retired - scoreboard.epoch_base,
@@ -310,7 +311,7 @@ package csw_ccl_tb_env_pkg;
       // irq follows its causes by one cycle, so the second read must show them
       if ((irq_enable[1] && lowest != 0) || (irq_enable[0] && done_before > 0)) begin
         if (!status_after[STATUS_IRQ]) begin
-          csw_ccl_log::error($sformatf(
+          csw_log::error($sformatf(
                              "STATUS %h without IRQ, ERROR %h, IRQ_ENABLE %0d",
                              status_after,
                              error_bits,
@@ -319,7 +320,7 @@ package csw_ccl_tb_env_pkg;
         end
       end
       if (irq_enable == 2 && highest == 0 && status_before[STATUS_IRQ]) begin
-        csw_ccl_log::error($sformatf("STATUS %h with IRQ and no ERROR bit", status_before));
+        csw_log::error($sformatf("STATUS %h with IRQ and no ERROR bit", status_before));
       end
       scoreboard.coverage.error_cg.sample(error_bits[4:0]);
     endtask
@@ -333,7 +334,7 @@ package csw_ccl_tb_env_pkg;
         waiting = done_count(status);
       end
       if (waiting < count) begin
-        csw_ccl_log::error($sformatf("DONE_COUNT %0d, expected %0d", waiting, count));
+        csw_log::error($sformatf("DONE_COUNT %0d, expected %0d", waiting, count));
       end
     endtask
 
@@ -346,7 +347,7 @@ package csw_ccl_tb_env_pkg;
         queued = desc_count(status);
       end
       if (queued != count) begin
-        csw_ccl_log::error($sformatf("DESC_COUNT %0d, expected %0d", queued, count));
+        csw_log::error($sformatf("DESC_COUNT %0d, expected %0d", queued, count));
       end
     endtask
 
@@ -366,11 +367,11 @@ package csw_ccl_tb_env_pkg;
       read_status(status_after);
       queued_before = desc_count(status_before);
       queued_after  = desc_count(status_after);
-      if (response != RESP_OKAY) csw_ccl_log::error($sformatf("push answered %0d", response));
+      if (response != RESP_OKAY) csw_log::error($sformatf("push answered %0d", response));
       if (kept) begin
         if (error_bits[0] != scoreboard.queue_overflow_expected ||
             queued_after != queued_before + 1) begin
-          csw_ccl_log::error($sformatf(
+          csw_log::error($sformatf(
                              "push onto %0d queued: ERROR %h, DESC_COUNT %0d",
                              queued_before,
                              error_bits,
@@ -382,7 +383,7 @@ package csw_ccl_tb_env_pkg;
         scoreboard.queue_overflow_expected = 1;
         scoreboard.coverage.event_cg.sample(EVENT_QUEUE_OVERFLOW, error_bits[4:0]);
         if (!error_bits[0] || queued_after != 8 || queued_before != 8) begin
-          csw_ccl_log::error($sformatf(
+          csw_log::error($sformatf(
                              "push onto %0d queued: ERROR %h, DESC_COUNT %0d, expected a drop",
                              queued_before,
                              error_bits,
@@ -417,7 +418,7 @@ package csw_ccl_tb_env_pkg;
           registers.write_okay(REG_ERROR, 1);
           scoreboard.queue_overflow_expected = 0;
           registers.read_okay(REG_ERROR, error_bits);
-          if (error_bits[0]) csw_ccl_log::error("QUEUE_OVERFLOW stays set after its W1C");
+          if (error_bits[0]) csw_log::error("QUEUE_OVERFLOW stays set after its W1C");
         end
       end
       pop_record();
@@ -438,7 +439,7 @@ package csw_ccl_tb_env_pkg;
         bit [31:0] status;
         read_status(status);
         if (irq_enable == 0 && status[STATUS_IRQ]) begin
-          csw_ccl_log::error($sformatf("STATUS.IRQ set with IRQ_ENABLE 0, STATUS %h", status));
+          csw_log::error($sformatf("STATUS.IRQ set with IRQ_ENABLE 0, STATUS %h", status));
         end
         if (done_count(status) > 0) begin
           for (int i = 0; i < done_count(status); i++) begin
@@ -457,7 +458,7 @@ package csw_ccl_tb_env_pkg;
           continue;
         end
         if (axi.cycle - quiet_since > stall_limit) begin
-          csw_ccl_log::error($sformatf(
+          csw_log::error($sformatf(
                              "no record for %0d cycles, %0d of %0d jobs done, STATUS %h",
                              stall_limit,
                              popped,
@@ -483,7 +484,7 @@ package csw_ccl_tb_env_pkg;
         read_status(status);
         polls++;
       end while (!status[STATUS_INIT_DONE] && polls < 400);
-      if (!status[STATUS_INIT_DONE]) csw_ccl_log::error("INIT_DONE never set");
+      if (!status[STATUS_INIT_DONE]) csw_log::error("INIT_DONE never set");
     endtask
 
     task check_idle();
@@ -497,24 +498,24 @@ package csw_ccl_tb_env_pkg;
           ) != 0 || done_count(
               status
           ) != 0 || status[STATUS_DESC_FULL]) begin
-        csw_ccl_log::error($sformatf("STATUS %h at the end, expected INIT_DONE alone", status));
+        csw_log::error($sformatf("STATUS %h at the end, expected INIT_DONE alone", status));
       end
       registers.read_okay(REG_DONE_HEAD, value);
-      if (value != 0) csw_ccl_log::error($sformatf("DONE_HEAD %h with no record waiting", value));
+      if (value != 0) csw_log::error($sformatf("DONE_HEAD %h with no record waiting", value));
       registers.expect_value(REG_DONE_FOUND, 0, "DONE_FOUND with no record waiting");
       registers.expect_value(REG_DONE_WRITTEN, 0, "DONE_WRITTEN with no record waiting");
       registers.expect_value(REG_DONE_FILTERED, 0, "DONE_FILTERED with no record waiting");
       scoreboard.check_all_traffic_seen();
       registers.read_okay(REG_ERROR, error_bits);
       if (error_bits != 32'(scoreboard.error_bits_through(scoreboard.retired))) begin
-        csw_ccl_log::error(
+        csw_log::error(
             $sformatf(
             "ERROR %h, expected %h", error_bits, scoreboard.error_bits_through(scoreboard.retired)
             ));
       end
       registers.write_okay(REG_ERROR, 32'h1F);
       registers.read_okay(REG_ERROR, error_bits);
-      if (error_bits != 0) csw_ccl_log::error($sformatf("ERROR %h after clearing", error_bits));
+      if (error_bits != 0) csw_log::error($sformatf("ERROR %h after clearing", error_bits));
     endtask
 
     // REGISTERS
@@ -594,7 +595,7 @@ package csw_ccl_tb_env_pkg;
         registers.write(address + $urandom_range(0, 3), pattern, 4'hF, response);
         registers.read(address + $urandom_range(0, 3), value, response);
         if (value != expected) begin
-          csw_ccl_log::error(
+          csw_log::error(
               $sformatf("register %h reads %h after %h by byte address", address, value, pattern));
         end
         registers.write(address, ~pattern, strobe, response);
@@ -612,7 +613,7 @@ package csw_ccl_tb_env_pkg;
         registers.read_okay(ro_addresses[i], old_value);
         registers.write(ro_addresses[i], 32'hFFFF_FFFF, 4'hF, response);
         if (response != RESP_OKAY) begin
-          csw_ccl_log::error($sformatf(
+          csw_log::error($sformatf(
                              "write to read-only %h answered %0d", ro_addresses[i], response));
         end
         registers.expect_value(ro_addresses[i], old_value, $sformatf(
@@ -627,12 +628,12 @@ package csw_ccl_tb_env_pkg;
       foreach (unmapped[i]) begin
         registers.read(unmapped[i], value, response);
         if (response != RESP_SLVERR || value != 0) begin
-          csw_ccl_log::error(
+          csw_log::error(
               $sformatf("unmapped read %h answered %0d data %h", unmapped[i], response, value));
         end
         registers.write(unmapped[i], 32'hFFFF_FFFF, 4'hF, response);
         if (response != RESP_SLVERR) begin
-          csw_ccl_log::error($sformatf("unmapped write %h answered %0d", unmapped[i], response));
+          csw_log::error($sformatf("unmapped write %h answered %0d", unmapped[i], response));
         end
       end
       foreach (rw_addresses[i]) begin
@@ -663,7 +664,7 @@ package csw_ccl_tb_env_pkg;
         join
         if (write_response != RESP_OKAY || read_response != RESP_OKAY || seen != 32'h4353_434C)
         begin
-          csw_ccl_log::error(
+          csw_log::error(
               $sformatf(
               "concurrent access answered %0d/%0d, ID %h", write_response, read_response, seen));
         end
@@ -686,12 +687,12 @@ package csw_ccl_tb_env_pkg;
       irq_enable = 2;
       read_status(status);
       if (!status[STATUS_IRQ] || axil_vif.irq !== 1) begin
-        csw_ccl_log::error($sformatf("no irq with ERROR.CONFIG set, STATUS %h", status));
+        csw_log::error($sformatf("no irq with ERROR.CONFIG set, STATUS %h", status));
       end
       registers.write_okay(REG_ERROR, 32'h2);
       read_status(status);
       if (status[STATUS_IRQ] || axil_vif.irq !== 0) begin
-        csw_ccl_log::error($sformatf("irq stays after ERROR is cleared, STATUS %h", status));
+        csw_log::error($sformatf("irq stays after ERROR is cleared, STATUS %h", status));
       end
       registers.write_okay(REG_IRQ_ENABLE, 0);
       irq_enable = 0;
@@ -945,7 +946,7 @@ package csw_ccl_tb_env_pkg;
         end
         repeat (20) @(posedge axil_vif.clk);
       end
-      if (popped < count) csw_ccl_log::error($sformatf("%0d of %0d records popped", popped, count));
+      if (popped < count) csw_log::error($sformatf("%0d of %0d records popped", popped, count));
     endtask
 
     task test_read_error();
@@ -1030,11 +1031,11 @@ package csw_ccl_tb_env_pkg;
         if (jobs[i].name == "overflow checkerboard" || jobs[i].name == "checkerboard one label short"
             || jobs[i].name == "late overflow") begin
           if (!jobs[i].model.label_overflow) begin
-            csw_ccl_log::error($sformatf("the model finds no overflow in %s", jobs[i].describe()));
+            csw_log::error($sformatf("the model finds no overflow in %s", jobs[i].describe()));
           end
         end
         if (jobs[i].name == "pool-size checkerboard" && jobs[i].model.label_overflow) begin
-          csw_ccl_log::error($sformatf("the model finds an overflow in %s", jobs[i].describe()));
+          csw_log::error($sformatf("the model finds an overflow in %s", jobs[i].describe()));
         end
         if (jobs[i].good && jobs[i].model.label_overflow) begin
           $display("CSW_INFO %s: overflow after %0d blobs", jobs[i].describe(),
@@ -1069,7 +1070,7 @@ package csw_ccl_tb_env_pkg;
       run_jobs(jobs);
       foreach (jobs[i]) begin
         if (jobs[i].model.label_overflow) begin
-          csw_ccl_log::error($sformatf("the model finds an overflow in %s", jobs[i].describe()));
+          csw_log::error($sformatf("the model finds an overflow in %s", jobs[i].describe()));
         end
       end
     endtask
@@ -1119,7 +1120,7 @@ package csw_ccl_tb_env_pkg;
       random_blobs(80, 30, 25, fg);
       job = mask_job(1, 0, 80, 30, fg, "write error");
       scoreboard.run_model(job);
-      if (job.model.written_count == 0) csw_ccl_log::error("write error job writes no record");
+      if (job.model.written_count == 0) csw_log::error("write error job writes no record");
       job.write_error_record = $urandom_range(0, job.model.written_count - 1);
       jobs.delete();
       jobs.push_back(job);
@@ -1139,12 +1140,12 @@ package csw_ccl_tb_env_pkg;
       address = $urandom_range('h214, 'hFFC) & ~3;
       registers.read(address, value, response);
       if (response != RESP_SLVERR || value != 0) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "unmapped read %h answered %0d data %h", address, response, value));
       end
       registers.write('h128, $urandom(), 4'hF, response);
       if (response != RESP_SLVERR) begin
-        csw_ccl_log::error($sformatf("unmapped write 128 answered %0d", response));
+        csw_log::error($sformatf("unmapped write 128 answered %0d", response));
       end
       registers.read_okay(REG_ERROR, error_bits);
       scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_READ, error_bits[4:0]);
@@ -1163,7 +1164,7 @@ package csw_ccl_tb_env_pkg;
       scoreboard.error_base = scoreboard.retired;
       scoreboard.queue_overflow_expected = 0;
       repeat (2) @(posedge axil_vif.clk);
-      if (axil_vif.irq !== 0) csw_ccl_log::error("irq high with every ERROR bit clear");
+      if (axil_vif.irq !== 0) csw_log::error("irq high with every ERROR bit clear");
       registers.write_okay(REG_IRQ_ENABLE, 0);
       irq_enable = 0;
     endtask
@@ -1172,7 +1173,7 @@ package csw_ccl_tb_env_pkg;
       bit [31:0] error_bits;
       registers.read_okay(REG_ERROR, error_bits);
       if (!error_bits[bit_index]) begin
-        csw_ccl_log::error($sformatf("ERROR %h after %s and a clean job", error_bits, cause));
+        csw_log::error($sformatf("ERROR %h after %s and a clean job", error_bits, cause));
       end
     endtask
 
@@ -1186,14 +1187,14 @@ package csw_ccl_tb_env_pkg;
           registers.read(address, value, response);
           scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_READ, 0);
           if (response != RESP_SLVERR || value != 0) begin
-            csw_ccl_log::error($sformatf(
+            csw_log::error($sformatf(
                                "unmapped read %h answered %0d data %h", address, response, value));
           end
         end else begin
           scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_WRITE, 0);
           registers.write(address, $urandom(), 4'hF, response);
           if (response != RESP_SLVERR) begin
-            csw_ccl_log::error($sformatf("unmapped write %h answered %0d", address, response));
+            csw_log::error($sformatf("unmapped write %h answered %0d", address, response));
           end
         end
         jobs.delete();
@@ -1251,24 +1252,24 @@ package csw_ccl_tb_env_pkg;
       run_one(job);
       registers.read_okay(REG_ERROR, set_bits);
       if (set_bits != 32'(1) << bit_index) begin
-        csw_ccl_log::error($sformatf("ERROR %h after %s alone", set_bits, cause));
+        csw_log::error($sformatf("ERROR %h after %s alone", set_bits, cause));
       end
       address = unmapped_address();
       registers.read(address, value, response);
       if (response != RESP_SLVERR || value != 0) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "unmapped read %h answered %0d data %h", address, response, value));
       end
       scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_READ, set_bits[4:0]);
       address = unmapped_address();
       registers.write(address, $urandom(), 4'hF, response);
       if (response != RESP_SLVERR) begin
-        csw_ccl_log::error($sformatf("unmapped write %h answered %0d", address, response));
+        csw_log::error($sformatf("unmapped write %h answered %0d", address, response));
       end
       scoreboard.coverage.event_cg.sample(EVENT_UNMAPPED_WRITE, set_bits[4:0]);
       registers.read_okay(REG_ERROR, kept_bits);
       if (kept_bits != set_bits) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "ERROR %h after unmapped accesses, was %h after %s", kept_bits, set_bits, cause
                            ));
       end
@@ -1294,12 +1295,12 @@ package csw_ccl_tb_env_pkg;
       run_jobs(jobs);
       for (int i = 0; i < 3; i++) begin
         if (jobs[i].model.overflow_row != 1 || !jobs[i].model.label_overflow) begin
-          csw_ccl_log::error($sformatf("the model puts the overflow of %s in row %0d",
+          csw_log::error($sformatf("the model puts the overflow of %s in row %0d",
                                        jobs[i].describe(), jobs[i].model.overflow_row));
         end
       end
       if (jobs[2].error_kind() != KIND_READ_OVERFLOW) begin
-        csw_ccl_log::error($sformatf("%s ended as kind %0d", jobs[2].describe(),
+        csw_log::error($sformatf("%s ended as kind %0d", jobs[2].describe(),
                                      jobs[2].error_kind()));
       end
 
@@ -1314,7 +1315,7 @@ package csw_ccl_tb_env_pkg;
       foreach (jobs[i]) begin
         if (jobs[i].model.unions[1] != teeth[i] - 1 ||
             jobs[i].model.completions[1] != isolated[i]) begin
-          csw_ccl_log::error($sformatf("the model finds %0d unions and %0d completions in row 1 of %s",
+          csw_log::error($sformatf("the model finds %0d unions and %0d completions in row 1 of %s",
                                        jobs[i].model.unions[1], jobs[i].model.completions[1],
                                        jobs[i].describe()));
         end
@@ -1350,7 +1351,7 @@ package csw_ccl_tb_env_pkg;
           jobs[1].model.filtered_count != jobs[1].model.found_count ||
           jobs[2].model.filtered_count == 0 ||
           jobs[2].model.found_count - jobs[2].model.filtered_count != jobs[2].capacity) begin
-        csw_ccl_log::error("a capacity job missed its case");
+        csw_log::error("a capacity job missed its case");
       end
 
       // Unmapped accesses while each job error bit is set alone
@@ -1364,7 +1365,7 @@ package csw_ccl_tb_env_pkg;
       random_blobs(80, 30, 25, fg);
       job = mask_job(2, 0, 80, 30, fg, "write error");
       scoreboard.run_model(job);
-      if (job.model.written_count == 0) csw_ccl_log::error("write error job writes no record");
+      if (job.model.written_count == 0) csw_log::error("write error job writes no record");
       job.write_error_record = $urandom_range(0, job.model.written_count - 1);
       unmapped_with_error(job, 3, "a write error");
       fg = checkerboard(4096, 1, 0);
@@ -1416,7 +1417,7 @@ package csw_ccl_tb_env_pkg;
         if (axil_vif.irq) begin
           read_status(status);
           if (done_count(status) == 0 || !status[STATUS_IRQ]) begin
-            csw_ccl_log::error($sformatf("irq high, STATUS %h", status));
+            csw_log::error($sformatf("irq high, STATUS %h", status));
           end
           // Pop until STATUS shows an empty queue, which ends this interrupt
           episodes++;
@@ -1446,7 +1447,7 @@ package csw_ccl_tb_env_pkg;
           end
         end
         if (axi.cycle - quiet_since > stall_limit) begin
-          csw_ccl_log::error(
+          csw_log::error(
               $sformatf(
               "no interrupt for %0d cycles, %0d of %0d jobs done", stall_limit, popped, jobs.size()
               ));
@@ -1460,11 +1461,11 @@ package csw_ccl_tb_env_pkg;
       // A pop that empties the queue while a job retires can make irq fall and
       // rise inside one service, so only a range is exact
       if (axi.irq_rises - rises_before < episodes) begin
-        csw_ccl_log::error(
+        csw_log::error(
             $sformatf("%0d interrupts for %0d services", axi.irq_rises - rises_before, episodes));
       end
       if (axi.irq_rises - rises_before > popped) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "%0d interrupts for %0d records", axi.irq_rises - rises_before, popped));
       end
       foreach (axi.irq_fall_cycles[i]) begin
@@ -1475,11 +1476,11 @@ package csw_ccl_tb_env_pkg;
           end
         end
         if (!near_pop) begin
-          csw_ccl_log::error($sformatf(
+          csw_log::error($sformatf(
                              "irq fell at cycle %0d with no pop near it", axi.irq_fall_cycles[i]));
         end
       end
-      if (axil_vif.irq) csw_ccl_log::error("irq high with every record popped");
+      if (axil_vif.irq) csw_log::error("irq high with every record popped");
       registers.write_okay(REG_IRQ_ENABLE, 0);
       irq_enable = 0;
     endtask
@@ -1500,7 +1501,7 @@ package csw_ccl_tb_env_pkg;
       registers.write_okay(REG_IRQ_ENABLE, 0);
       irq_enable = 0;
       if (axi.irq_rise_cycle < 0 || axi.first_ar_cycle < 0) begin
-        csw_ccl_log::error($sformatf("%s: no read or no interrupt seen", name));
+        csw_log::error($sformatf("%s: no read or no interrupt seen", name));
         return;
       end
       cycles = axi.irq_rise_cycle - 1 - axi.first_ar_cycle + 1;
@@ -1508,13 +1509,13 @@ package csw_ccl_tb_env_pkg;
       $display("CSW_MEASURE ccl-%s %.3f pixels/cycle over %0d cycles target %.1f", name,
                throughput, cycles, target);
       if (throughput < target) begin
-        csw_ccl_log::error($sformatf("%s %.3f pixels/cycle below %.1f", name, throughput, target));
+        csw_log::error($sformatf("%s %.3f pixels/cycle below %.1f", name, throughput, target));
       end
       if (latency_too) begin
         latency = axi.irq_rise_cycle - 1 - axi.last_beat_cycle;
         $display("CSW_MEASURE ccl-%s-completion %0d cycles target 400", name, latency);
         if (latency > 400) begin
-          csw_ccl_log::error(
+          csw_log::error(
               $sformatf(
               "%s completion %0d cycles after the last pixel beat, above 400", name, latency));
         end

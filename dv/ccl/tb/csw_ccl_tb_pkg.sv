@@ -1,5 +1,6 @@
 package csw_ccl_tb_pkg;
   import csw_ccl_model_pkg::*;
+  import csw_register_pkg::*;
 
   localparam int ADDR_BITS = 40;
   localparam longint unsigned ADDR_MASK = (64'd1 << ADDR_BITS) - 1;
@@ -50,9 +51,6 @@ package csw_ccl_tb_pkg;
   localparam int RECORD_LABEL_OVERFLOW = 5;
   localparam int RECORD_CAPACITY = 6;
 
-  localparam bit [1:0] RESP_OKAY = 2'b00;
-  localparam bit [1:0] RESP_SLVERR = 2'b10;
-
   // ERROR KINDS FOR COVERAGE
   localparam int KIND_CLEAN = 0;
   localparam int KIND_CONFIG = 1;
@@ -68,146 +66,6 @@ package csw_ccl_tb_pkg;
   function automatic int done_count(bit [31:0] status);
     return int'(status[19:16]);
   endfunction
-
-  // ERROR LOG
-  class csw_ccl_log;
-    static int errors = 0;
-    static int shown  = 0;
-
-    static function void error(string message);
-      errors++;
-      if (shown < 40) $display("CSW_ERROR %s", message);
-      shown++;
-    endfunction
-  endclass
-
-  // REGISTER SLAVE DRIVER
-  class csw_ccl_register_driver;
-    virtual csw_ccl_axil_if vif;
-    bit random_order = 0;
-
-    function new(virtual csw_ccl_axil_if vif);
-      this.vif = vif;
-    endfunction
-
-    task idle();
-      vif.awvalid <= 0;
-      vif.wvalid  <= 0;
-      vif.bready  <= 0;
-      vif.arvalid <= 0;
-      vif.rready  <= 0;
-      vif.awaddr  <= 0;
-      vif.awprot  <= 0;
-      vif.wdata   <= 0;
-      vif.wstrb   <= 0;
-      vif.araddr  <= 0;
-      vif.arprot  <= 0;
-    endtask
-
-    // With immediate set the request is driven in the current cycle
-    task write(int address, bit [31:0] data, bit [3:0] strobe, output bit [1:0] response,
-               input bit immediate = 0);
-      bit address_done = 0;
-      bit data_done = 0;
-      bit response_done = 0;
-      int address_delay = 0;
-      int data_delay = 0;
-      if (random_order) begin
-        address_delay = $urandom_range(0, 2);
-        data_delay = $urandom_range(0, 2);
-      end
-      if (!immediate) @(posedge vif.clk);
-      vif.awaddr  <= address[11:0];
-      vif.awprot  <= 3'($urandom());
-      vif.wdata   <= data;
-      vif.wstrb   <= strobe;
-      vif.bready  <= 1;
-      vif.awvalid <= (address_delay == 0);
-      vif.wvalid  <= (data_delay == 0);
-      while (!(address_done && data_done && response_done)) begin
-        bit address_fire;
-        bit data_fire;
-        bit response_fire;
-        @(negedge vif.clk);
-        address_fire = vif.awvalid && vif.awready;
-        data_fire = vif.wvalid && vif.wready;
-        response_fire = vif.bvalid && vif.bready;
-        if (response_fire) response = vif.bresp;
-        if (response_fire && !(address_done && data_done)) begin
-          csw_ccl_log::error($sformatf("register write %h answered before address and data", address
-                             ));
-        end
-        @(posedge vif.clk);
-        if (address_fire) begin
-          address_done = 1;
-          vif.awvalid <= 0;
-        end
-        if (data_fire) begin
-          data_done = 1;
-          vif.wvalid <= 0;
-        end
-        if (response_fire) response_done = 1;
-        if (address_delay > 0) begin
-          address_delay--;
-          if (address_delay == 0) vif.awvalid <= 1;
-        end
-        if (data_delay > 0) begin
-          data_delay--;
-          if (data_delay == 0) vif.wvalid <= 1;
-        end
-      end
-      vif.bready <= 0;
-    endtask
-
-    task read(int address, output bit [31:0] data, output bit [1:0] response,
-              input bit immediate = 0);
-      bit done = 0;
-      if (!immediate) @(posedge vif.clk);
-      vif.araddr  <= address[11:0];
-      vif.arprot  <= 3'($urandom());
-      vif.arvalid <= 1;
-      vif.rready  <= 1;
-      while (!done) begin
-        bit address_fire;
-        bit data_fire;
-        @(negedge vif.clk);
-        address_fire = vif.arvalid && vif.arready;
-        data_fire = vif.rvalid && vif.rready;
-        if (data_fire) begin
-          data = vif.rdata;
-          response = vif.rresp;
-        end
-        @(posedge vif.clk);
-        if (address_fire) vif.arvalid <= 0;
-        if (data_fire) done = 1;
-      end
-      vif.rready <= 0;
-    endtask
-
-    task write_okay(int address, bit [31:0] data);
-      bit [1:0] response;
-      write(address, data, 4'hF, response);
-      if (response != RESP_OKAY) begin
-        csw_ccl_log::error($sformatf("write of %h to %h answered %0d", data, address, response));
-      end
-    endtask
-
-    task read_okay(int address, output bit [31:0] data);
-      bit [1:0] response;
-      read(address, data, response);
-      if (response != RESP_OKAY) begin
-        csw_ccl_log::error($sformatf("read of %h answered %0d", address, response));
-      end
-    endtask
-
-    task expect_value(int address, bit [31:0] expected, string name);
-      bit [31:0] value;
-      read_okay(address, value);
-      if (value != expected) begin
-        csw_ccl_log::error($sformatf("%s reads %h, expected %h", name, value, expected));
-      end
-    endtask
-  endclass
 
   // SPARSE MEMORY OF BUS BEATS
   class csw_ccl_memory;
@@ -630,7 +488,7 @@ package csw_ccl_tb_pkg;
       longint unsigned last = address + longint'(beats) * BUS_BYTES - 1;
       foreach (forbidden[i]) begin
         if (address <= forbidden[i].last && last >= forbidden[i].first) begin
-          csw_ccl_log::error(
+          csw_log::error(
               $sformatf(
               "%s burst %h len %0d touches %s", channel, address, beats, forbidden[i].reason));
         end
@@ -716,7 +574,7 @@ package csw_ccl_tb_pkg;
         if (head.address == address && head.beats == beats) begin
           void'(expected_reads.pop_front());
           if (job.read_failure_cycle >= 0 && issue_cycle > job.read_failure_cycle) begin
-            csw_ccl_log::error($sformatf(
+            csw_log::error($sformatf(
                                "read %h of %s issued %0d cycles after its read error",
                                address,
                                job.describe(),
@@ -729,7 +587,7 @@ package csw_ccl_tb_pkg;
           void'(expected_reads.pop_front());
           continue;
         end
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "read burst %h len %0d, expected %h len %0d of %s",
                            address,
                            beats,
@@ -738,14 +596,14 @@ package csw_ccl_tb_pkg;
                            job.describe()
                            ));
         if (!inside_rows(job, address, beats)) begin
-          csw_ccl_log::error(
+          csw_log::error(
               $sformatf(
               "read burst %h len %0d outside the rows of %s", address, beats, job.describe()));
         end
         void'(expected_reads.pop_front());
         return head.job;
       end
-      csw_ccl_log::error($sformatf("unexpected read burst %h len %0d", address, beats));
+      csw_log::error($sformatf("unexpected read burst %h len %0d", address, beats));
       return -1;
     endfunction
 
@@ -767,17 +625,17 @@ package csw_ccl_tb_pkg;
       burst.records = beats / 2;
       burst.error = 0;
       if (index < 0) begin
-        csw_ccl_log::error($sformatf("unexpected write burst %h len %0d", address, beats));
+        csw_log::error($sformatf("unexpected write burst %h len %0d", address, beats));
         return;
       end
       job = jobs[index];
       expected = (job.destination + longint'(job.aw_records) * RECORD_BYTES) & ADDR_MASK;
       if (beats % 2 != 0 || beats > 8) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "write burst %h of %0d beats, not whole records", address, beats));
       end
       if (address != expected) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "write burst %h, expected record %0d at %h of %s",
                            address,
                            job.aw_records,
@@ -787,7 +645,7 @@ package csw_ccl_tb_pkg;
       end
       if (address < job.destination || longint'(address) + longint'(beats) * BUS_BYTES >
           job.destination + longint'(job.record_count()) * RECORD_BYTES) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "write burst %h len %0d outside the %0d records of %s",
                            address,
                            beats,
@@ -796,7 +654,7 @@ package csw_ccl_tb_pkg;
                            ));
       end
       if (job.aw_records + burst.records > job.record_count()) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "write burst %h of %0d records past the %0d records of %s",
                            address,
                            burst.records,
@@ -823,17 +681,17 @@ package csw_ccl_tb_pkg;
       job = jobs[burst.job];
       job.w_beats++;
       if (strobe != '1)
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "write strobe %h in record %0d of %s", strobe, record, job.describe()));
       if (last != (beat == 2 * burst.records - 1)) begin
-        csw_ccl_log::error(
+        csw_log::error(
             $sformatf("wlast %0d on beat %0d of a %0d-beat burst", last, beat, 2 * burst.records));
       end
       if (record >= job.record_count()) return;
       csw_ccl_model::pack_record(job.model.written[record], words);
       for (int i = 0; i < 4; i++) expected[64*i+:64] = words[4*(beat%2)+i];
       if (data != expected) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "record %0d half %0d of %s is %h, expected %h (%s)",
                            record,
                            beat % 2,
@@ -857,20 +715,20 @@ package csw_ccl_tb_pkg;
       csw_ccl_job job;
       bit [31:0] expected;
       if (retired >= jobs.size()) begin
-        csw_ccl_log::error($sformatf("record %h with no job outstanding", head));
+        csw_log::error($sformatf("record %h with no job outstanding", head));
         return;
       end
       job = jobs[retired];
       retired++;
       expected = job.expected_head();
       if (head != expected) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "DONE_HEAD %h, expected %h for %s", head, expected, job.describe()));
       end
       if (job.good) begin
         if (found != job.model.found_count || written != job.model.written_count ||
             filtered != job.model.filtered_count) begin
-          csw_ccl_log::error($sformatf(
+          csw_log::error($sformatf(
                              "counts found %0d written %0d filtered %0d, expected %0d %0d %0d for %s",
                              found,
                              written,
@@ -882,7 +740,7 @@ package csw_ccl_tb_pkg;
                              ));
         end
         if (job.aw_records != job.record_count() || job.w_beats != 2 * job.record_count()) begin
-          csw_ccl_log::error($sformatf(
+          csw_log::error($sformatf(
                              "%s retired with %0d of %0d records addressed, %0d beats",
                              job.describe(),
                              job.aw_records,
@@ -891,7 +749,7 @@ package csw_ccl_tb_pkg;
                              ));
         end
         if (job.bursts_answered != job.aw_bursts) begin
-          csw_ccl_log::error($sformatf(
+          csw_log::error($sformatf(
                              "%s retired before its last write response (%0d of %0d)",
                              job.describe(),
                              job.bursts_answered,
@@ -899,13 +757,13 @@ package csw_ccl_tb_pkg;
                              ));
         end
         if ((job.read_error_beat >= 0) != job.read_error_sent) begin
-          csw_ccl_log::error(
+          csw_log::error(
               $sformatf(
               "%s retired before its error beat %0d was served", job.describe(), job.read_error_beat
               ));
         end
       end else if (found != 0 || written != 0 || filtered != 0) begin
-        csw_ccl_log::error(
+        csw_log::error(
             $sformatf(
             "counts %0d %0d %0d for the empty %s", found, written, filtered, job.describe()));
       end
@@ -958,7 +816,7 @@ package csw_ccl_tb_pkg;
     function void check_all_traffic_seen();
       foreach (expected_reads[i]) begin
         if (jobs[expected_reads[i].job].read_failure_cycle < 0) begin
-          csw_ccl_log::error($sformatf(
+          csw_log::error($sformatf(
                              "read burst %h of %s never issued",
                              expected_reads[i].address,
                              jobs[expected_reads[i].job].describe()
@@ -967,7 +825,7 @@ package csw_ccl_tb_pkg;
         end
       end
       if (next_write_job() >= 0) begin
-        csw_ccl_log::error($sformatf("records of %s never written", jobs[aw_job].describe()));
+        csw_log::error($sformatf("records of %s never written", jobs[aw_job].describe()));
       end
     endfunction
   endclass
@@ -992,7 +850,7 @@ package csw_ccl_tb_pkg;
   } csw_ccl_response_t;
 
   class csw_ccl_axi_memory;
-    virtual csw_ccl_axi_if vif;
+    virtual csw_axi_if vif;
     csw_ccl_memory memory;
     csw_ccl_scoreboard scoreboard;
 
@@ -1052,7 +910,7 @@ package csw_ccl_tb_pkg;
     longint write_bursts = 0;
     longint rready_stalls = 0;
 
-    function new(virtual csw_ccl_axi_if vif, csw_ccl_memory memory, csw_ccl_scoreboard scoreboard);
+    function new(virtual csw_axi_if vif, csw_ccl_memory memory, csw_ccl_scoreboard scoreboard);
       this.vif = vif;
       this.memory = memory;
       this.scoreboard = scoreboard;
@@ -1114,7 +972,7 @@ package csw_ccl_tb_pkg;
       longint unsigned last_byte = longint'(address) + (length + 1) * BUS_BYTES - 1;
       if (id != 0 || size != 3'd5 || burst != 2'b01 || lock != 0 || cache != 4'b0011 ||
           prot != 0 || qos != 0) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "%s %h fields id %0d size %0d burst %0d lock %0d cache %b prot %0d qos %0d",
                            channel,
                            address,
@@ -1128,10 +986,10 @@ package csw_ccl_tb_pkg;
                            ));
       end
       if (address % BUS_BYTES != 0) begin
-        csw_ccl_log::error($sformatf("%s %h not bus aligned", channel, address));
+        csw_log::error($sformatf("%s %h not bus aligned", channel, address));
       end
       if (longint'(address) / BURST_BOUNDARY != last_byte / BURST_BOUNDARY) begin
-        csw_ccl_log::error(
+        csw_log::error(
             $sformatf("%s %h len %0d crosses a 256-byte boundary", channel, address, length + 1));
       end
     endfunction
@@ -1175,19 +1033,19 @@ package csw_ccl_tb_pkg;
         if (reset_now && was_in_reset) begin
           if (vif.arvalid !== 0 || vif.rready !== 0 || vif.awvalid !== 0 || vif.wvalid !== 0 ||
               vif.bready !== 0) begin
-            csw_ccl_log::error("memory master valid or ready high in reset");
+            csw_log::error("memory master valid or ready high in reset");
           end
         end
         if (!reset_now) begin
           // A valid stays high with its payload until the handshake
           if (ar_held && (!vif.arvalid || {vif.araddr, vif.arlen} != ar_request)) begin
-            csw_ccl_log::error($sformatf("read request %h changed before arready", ar_request));
+            csw_log::error($sformatf("read request %h changed before arready", ar_request));
           end
           if (aw_held && (!vif.awvalid || {vif.awaddr, vif.awlen} != aw_request)) begin
-            csw_ccl_log::error($sformatf("write request %h changed before awready", aw_request));
+            csw_log::error($sformatf("write request %h changed before awready", aw_request));
           end
           if (w_held && (!vif.wvalid || {vif.wlast, vif.wstrb, vif.wdata} != w_request)) begin
-            csw_ccl_log::error("write beat changed before wready");
+            csw_log::error("write beat changed before wready");
           end
           ar_held = vif.arvalid && !vif.arready;
           aw_held = vif.awvalid && !vif.awready;
@@ -1202,7 +1060,7 @@ package csw_ccl_tb_pkg;
           if (vif.rvalid && !vif.rready) rready_stalls++;
           if (vif.wvalid && w_side_beat == 0 && w_side_bursts + 1 > aw_handshakes + vif.awvalid)
           begin
-            csw_ccl_log::error("write data ahead of its burst address");
+            csw_log::error("write data ahead of its burst address");
           end
           if (irq_now && !irq_last) begin
             irq_rise_cycle = cycle;
@@ -1247,7 +1105,7 @@ package csw_ccl_tb_pkg;
           if (first_ar_after_reset < 0) first_ar_after_reset = cycle - 1;
           read_bursts++;
           if (pending_reads.size() + r_active >= 32) begin
-            csw_ccl_log::error("more than 32 read bursts outstanding");
+            csw_log::error("more than 32 read bursts outstanding");
           end
           // No read after a read error until the failed job's beats are in
           if (last_failed_job >= 0 && burst.job != last_failed_job &&
@@ -1255,7 +1113,7 @@ package csw_ccl_tb_pkg;
             bit waiting = r_active && r_burst.job == last_failed_job;
             foreach (pending_reads[i]) if (pending_reads[i].job == last_failed_job) waiting = 1;
             if (waiting) begin
-              csw_ccl_log::error($sformatf(
+              csw_log::error($sformatf(
                                  "read %h issued %0d cycles after a read error, before the failed job's beats arrived",
                                  ar_address,
                                  ar_issue_cycle - last_failure_cycle

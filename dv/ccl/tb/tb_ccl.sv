@@ -3,6 +3,7 @@
 module tb_ccl;
   import csw_ccl_model_pkg::*;
   import csw_ccl_masks_pkg::*;
+  import csw_register_pkg::*;
   import csw_ccl_tb_pkg::*;
   import csw_ccl_tb_env_pkg::*;
 
@@ -16,8 +17,8 @@ module tb_ccl;
 
   always @(posedge clk) cycles <= cycles + 1;
 
-  csw_ccl_axil_if axil (.clk(clk));
-  csw_ccl_axi_if axi (.clk(clk));
+  csw_axil_if axil (.clk(clk));
+  csw_axi_if axi (.clk(clk));
 
   assign axi.rst_n = rst_n;
   assign axi.irq   = axil.irq;
@@ -104,7 +105,7 @@ module tb_ccl;
     if (!rst_n && reset_seen) begin
       if (axil.awready !== 0 || axil.wready !== 0 || axil.bvalid !== 0 || axil.arready !== 0 ||
           axil.rvalid !== 0) begin
-        csw_ccl_log::error("register slave ready or valid high in reset");
+        csw_log::error("register slave ready or valid high in reset");
       end
     end
     reset_seen <= !rst_n;
@@ -189,20 +190,20 @@ module tb_ccl;
     env.registers.random_order = 1;
     env.staged[REG_DESC_CTRL]  = first.register_value(REG_DESC_CTRL);
     if (write_response != RESP_OKAY || read_response != RESP_OKAY) begin
-      csw_ccl_log::error(
+      csw_log::error(
           $sformatf("first-cycle write and read answered %0d and %0d", write_response, read_response
           ));
     end
     // Ready may already be high in the cycle before the edge that samples rst_n
     // high, so the first access completes at that edge or at the next one.
     if (slave_ready_cycle < release_cycle || slave_ready_cycle > release_cycle + 1) begin
-      csw_ccl_log::error($sformatf(
+      csw_log::error($sformatf(
                          "register slave first ready %0d cycles after rst_n rose",
                          slave_ready_cycle - release_cycle
                          ));
     end
     if ((status & 32'h010F_0F06) != 0) begin
-      csw_ccl_log::error($sformatf("STATUS %h right after reset", status));
+      csw_log::error($sformatf("STATUS %h right after reset", status));
     end
 
     // Nothing written during reset was kept
@@ -212,7 +213,7 @@ module tb_ccl;
     for (int address = REG_DESC_SRC_LO; address <= REG_DESC_CAPACITY; address += 4) begin
       env.registers.read_okay(address, value);
       if (value != 0)
-        csw_ccl_log::error($sformatf("register %h is %h after reset", address, value));
+        csw_log::error($sformatf("register %h is %h after reset", address, value));
     end
     env.push(first);
 
@@ -225,11 +226,11 @@ module tb_ccl;
     $display("CSW_INFO INIT_DONE clear %0d cycles after reset, set by %0d",
              last_clear - release_cycle, started - release_cycle);
     if (!status[STATUS_INIT_DONE] || last_clear - release_cycle > LABELS + 64) begin
-      csw_ccl_log::error(
+      csw_log::error(
           $sformatf("INIT_DONE still clear %0d cycles after reset", last_clear - release_cycle));
     end
     if (first_read_cycle >= 0 && first_read_cycle < last_clear) begin
-      csw_ccl_log::error(
+      csw_log::error(
           $sformatf(
           "read issued %0d cycles after reset, before INIT_DONE", first_read_cycle - release_cycle
           ));
@@ -243,7 +244,7 @@ module tb_ccl;
   task automatic check_lost_records();
     foreach (lost_beats[address]) begin
       if (env.memory.read_beat(address) != lost_beats[address]) begin
-        csw_ccl_log::error($sformatf(
+        csw_log::error($sformatf(
                            "record beat %h of a job lost to reset changed after it", address));
       end
     end
@@ -277,7 +278,7 @@ module tb_ccl;
         $display("CSW_INFO reset with %0d read bursts outstanding",
                  env.axi.pending_reads.size() + env.axi.r_active);
         if (env.axi.pending_reads.size() + env.axi.r_active == 0) begin
-          csw_ccl_log::error("no reads in flight at reset");
+          csw_log::error("no reads in flight at reset");
         end
       end else begin
         env.axi.aw_ready_percent = 20;
@@ -301,7 +302,7 @@ module tb_ccl;
         $display("CSW_INFO reset with %0d write bursts and %0d responses outstanding",
                  env.axi.pending_writes.size(), env.axi.responses.size());
         if (env.axi.pending_writes.size() + env.axi.responses.size() == 0) begin
-          csw_ccl_log::error("no writes in flight at reset");
+          csw_log::error("no writes in flight at reset");
         end
       end
       if (round >= 4) begin
@@ -365,7 +366,7 @@ module tb_ccl;
       "reset": test_reset();
       "measure-typical": env.test_measure_typical();
       "measure-checkerboard": env.test_measure_checkerboard();
-      default: csw_ccl_log::error($sformatf("unknown test %s", test_name));
+      default: csw_log::error($sformatf("unknown test %s", test_name));
     endcase
     env.check_idle();
     $display("CSW_INFO STATUS and ERROR compared after %0d retirements, %0d regions forbidden",
@@ -375,12 +376,12 @@ module tb_ccl;
     $display(
         "CSW_INFO %0d jobs, %0d cycles, %0d read and %0d write bursts, %0d rready stalls, %0d errors",
         env.scoreboard.jobs.size(), cycles, env.axi.read_bursts, env.axi.write_bursts,
-        env.axi.rready_stalls, csw_ccl_log::errors);
-    if (csw_ccl_log::errors == 0) begin
+        env.axi.rready_stalls, csw_log::errors);
+    if (csw_log::errors == 0) begin
       $display("CSW_TEST_RESULT PASS");
     end else begin
       $display("CSW_TEST_RESULT FAIL");
-      $error("%0d errors", csw_ccl_log::errors);
+      $error("%0d errors", csw_log::errors);
     end
     $finish;
   end

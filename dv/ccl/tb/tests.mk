@@ -1,4 +1,4 @@
-CCL_TB_FILES := dv/ccl/tb/csw_ccl_tb_if.sv dv/ccl/model/csw_ccl_model_pkg.sv \
+CCL_TB_FILES := dv/common/csw_bus_if.sv dv/common/csw_register_pkg.sv dv/ccl/model/csw_ccl_model_pkg.sv \
   dv/ccl/model/csw_ccl_masks_pkg.sv dv/ccl/tb/csw_ccl_tb_pkg.sv dv/ccl/tb/csw_ccl_tb_env.sv \
   dv/ccl/tb/tb_ccl.sv
 CCL_CHECKERS := $(sort $(wildcard dv/ccl/checkers/*_checker.sv)) \

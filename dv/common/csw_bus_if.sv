@@ -23,7 +23,7 @@ interface csw_axil_if (
   logic irq;
 endinterface
 
-// Data buses are sized for the large build; the small build uses the low bits.
+// Data buses are sized for the widest bus; a narrower build uses the low bits.
 interface csw_axi_if (
     input logic clk
 );

@@ -1,0 +1,147 @@
+// Register slave driver and error log shared by the top-level testbenches.
+package csw_register_pkg;
+
+  localparam bit [1:0] RESP_OKAY = 2'b00;
+  localparam bit [1:0] RESP_SLVERR = 2'b10;
+
+  // ERROR LOG
+  class csw_log;
+    static int errors = 0;
+    static int shown  = 0;
+
+    static function void error(string message);
+      errors++;
+      if (shown < 40) $display("CSW_ERROR %s", message);
+      shown++;
+    endfunction
+  endclass
+
+  // REGISTER SLAVE DRIVER
+  class csw_register_driver;
+    virtual csw_axil_if vif;
+    bit random_order = 0;
+
+    function new(virtual csw_axil_if vif);
+      this.vif = vif;
+    endfunction
+
+    task idle();
+      vif.awvalid <= 0;
+      vif.wvalid  <= 0;
+      vif.bready  <= 0;
+      vif.arvalid <= 0;
+      vif.rready  <= 0;
+      vif.awaddr  <= 0;
+      vif.awprot  <= 0;
+      vif.wdata   <= 0;
+      vif.wstrb   <= 0;
+      vif.araddr  <= 0;
+      vif.arprot  <= 0;
+    endtask
+
+    // With immediate set the request is driven in the current cycle
+    task write(int address, bit [31:0] data, bit [3:0] strobe, output bit [1:0] response,
+               input bit immediate = 0);
+      bit address_done = 0;
+      bit data_done = 0;
+      bit response_done = 0;
+      int address_delay = 0;
+      int data_delay = 0;
+      if (random_order) begin
+        address_delay = $urandom_range(0, 2);
+        data_delay = $urandom_range(0, 2);
+      end
+      if (!immediate) @(posedge vif.clk);
+      vif.awaddr  <= address[11:0];
+      vif.awprot  <= 3'($urandom());
+      vif.wdata   <= data;
+      vif.wstrb   <= strobe;
+      vif.bready  <= 1;
+      vif.awvalid <= (address_delay == 0);
+      vif.wvalid  <= (data_delay == 0);
+      while (!(address_done && data_done && response_done)) begin
+        bit address_fire;
+        bit data_fire;
+        bit response_fire;
+        @(negedge vif.clk);
+        address_fire = vif.awvalid && vif.awready;
+        data_fire = vif.wvalid && vif.wready;
+        response_fire = vif.bvalid && vif.bready;
+        if (response_fire) response = vif.bresp;
+        if (response_fire && !(address_done && data_done)) begin
+          csw_log::error($sformatf("register write %h answered before address and data", address
+                             ));
+        end
+        @(posedge vif.clk);
+        if (address_fire) begin
+          address_done = 1;
+          vif.awvalid <= 0;
+        end
+        if (data_fire) begin
+          data_done = 1;
+          vif.wvalid <= 0;
+        end
+        if (response_fire) response_done = 1;
+        if (address_delay > 0) begin
+          address_delay--;
+          if (address_delay == 0) vif.awvalid <= 1;
+        end
+        if (data_delay > 0) begin
+          data_delay--;
+          if (data_delay == 0) vif.wvalid <= 1;
+        end
+      end
+      vif.bready <= 0;
+    endtask
+
+    task read(int address, output bit [31:0] data, output bit [1:0] response,
+              input bit immediate = 0);
+      bit done = 0;
+      if (!immediate) @(posedge vif.clk);
+      vif.araddr  <= address[11:0];
+      vif.arprot  <= 3'($urandom());
+      vif.arvalid <= 1;
+      vif.rready  <= 1;
+      while (!done) begin
+        bit address_fire;
+        bit data_fire;
+        @(negedge vif.clk);
+        address_fire = vif.arvalid && vif.arready;
+        data_fire = vif.rvalid && vif.rready;
+        if (data_fire) begin
+          data = vif.rdata;
+          response = vif.rresp;
+        end
+        @(posedge vif.clk);
+        if (address_fire) vif.arvalid <= 0;
+        if (data_fire) done = 1;
+      end
+      vif.rready <= 0;
+    endtask
+
+    task write_okay(int address, bit [31:0] data);
+      bit [1:0] response;
+      write(address, data, 4'hF, response);
+      if (response != RESP_OKAY) begin
+        csw_log::error($sformatf("write of %h to %h answered %0d", data, address, response));
+      end
+    endtask
+
+    task read_okay(int address, output bit [31:0] data);
+      bit [1:0] response;
+      read(address, data, response);
+      if (response != RESP_OKAY) begin
+        csw_log::error($sformatf("read of %h answered %0d", address, response));
+      end
+    endtask
+
+    task expect_value(int address, bit [31:0] expected, string name);
+      bit [31:0] value;
+      read_okay(address, value);
+      if (value != expected) begin
+        csw_log::error($sformatf("%s reads %h, expected %h", name, value, expected));
+      end
+    endtask
+  endclass
+
+endpackage
