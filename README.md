@@ -410,7 +410,7 @@ their reasons in `mutants/waivers.txt`.
 | `rtl/` | Verilog-2005 RTL, one module per file; `large.f` and `small.f` list the HIST builds, `ccl.f` the CCL block |
 | `include/` | register headers for software, `csw_regs.h` and `csw_ccl_regs.h` |
 | `doc/` | for each block its specification, microarchitecture, verification plan and synthesis notes (the CCL ones named `ccl_*`), unit notes of both, the design review of both plans, and the HIST formal proofs and coverage |
-| `dv/` | the HIST top-level testbench and reference model (`dv/tb`, `dv/model`), the CCL ones with its mask library and bound checkers (`dv/ccl`), unit testbenches of both (`dv/units`), the HIST bound checkers and the shared FIFO and skid checkers (`dv/checkers`), macro models, spectral test cases and their generator |
+| `dv/` | the HIST top-level testbench and reference model (`dv/tb`, `dv/model`), the CCL ones with its mask library and bound checkers (`dv/ccl`), unit testbenches of both (`dv/units`), the bus interfaces and register driver both top-level testbenches share (`dv/common`), the HIST bound checkers and the shared FIFO and skid checkers (`dv/checkers`), macro models, spectral test cases and their generator |
 | `formal/` | SymbiYosys harnesses and proofs |
 | `model/` | protocol models of the private bins and their flushes |
 | `mutants/` | deliberate test bugs: the table of one-line faults and the scripts that draw, run and prove them |
