@@ -431,8 +431,9 @@ The test command is `make ci`, which `.ci/run` calls. It runs:
 | `make formal` | SymbiYosys proofs of HIST units at small sizes |
 | `make mutants` | the 60 deliberate test bugs, 30 a block, each in a copy of the repository against its test |
 
-`.ci/run` on a clean clone with an empty `HOME` passed in 19 minutes on this
-8-core machine, on commit `04cfe40`, with both blocks: 255 tests passed and
+`.ci/run` on a clean clone with an empty `HOME` passed in 21 minutes on this
+8-core machine, on commit `50484eb` (and in 19 minutes on `04cfe40`), with
+both blocks: 255 tests passed and
 the one HIST known issue failed as listed, and every one of the 60 mutant
 rows was killed, proved equivalent or waived. Before the CCL block, the run
 took 22 minutes on commit `48518f1`, and 52 minutes pinned to two cores
