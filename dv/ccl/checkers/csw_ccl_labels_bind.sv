@@ -30,6 +30,7 @@ bind csw_ccl_labels csw_ccl_labels_checker #(
     .pool_read_stage2(u_pool.read_stage2_reg),
     .pool_prefetch_count(u_pool.prefetch_count),
     .pool_head_valid(u_pool.head_valid_reg),
+    .pool_discarding(u_pool.discard_reg),
     .pool_live(u_pool.live_reg),
     .log_count0(log_count_reg[0]),
     .log_count1(log_count_reg[1]),

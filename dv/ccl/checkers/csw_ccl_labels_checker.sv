@@ -32,6 +32,7 @@ module csw_ccl_labels_checker #(
     input wire                      pool_read_stage2,
     input wire [               2:0] pool_prefetch_count,
     input wire                      pool_head_valid,
+    input wire                      pool_discarding,
     input wire [  $clog2(LABELS):0] pool_live,
     input wire [  $clog2(LABELS):0] log_count0,
     input wire [  $clog2(LABELS):0] log_count1,
@@ -253,14 +254,51 @@ module csw_ccl_labels_checker #(
 
 
   // COVER POINTS
+  // Each cover property is also counted here and printed as a CSW_COVER line at the end of
+  // the run, because the simulator reports no cover properties of its own.
+  wire reach_replay_forwarded = replay_write && replay_forward;
+  wire reach_free_label_in_transit = tables_ready && !alloc_exhausted && !alloc_valid;
+  wire reach_rebuild_taken = rebuild_take;
+  wire reach_pool_discard = pool_discarding && pool_prefetch_count != 0;
+  wire reach_pool_discard_four = pool_discarding && pool_prefetch_count == 4;
+
   replay_forwarded :
-  cover property (@(posedge clk) disable iff (!rst_n) replay_write && replay_forward);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_replay_forwarded);
 
   free_label_in_transit :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      tables_ready && !alloc_exhausted && !alloc_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_free_label_in_transit);
 
   rebuild_taken :
-  cover property (@(posedge clk) disable iff (!rst_n) rebuild_take);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_rebuild_taken);
+
+  pool_discard :
+  cover property (@(posedge clk) disable iff (!rst_n) reach_pool_discard);
+
+  pool_discard_four :
+  cover property (@(posedge clk) disable iff (!rst_n) reach_pool_discard_four);
+
+  // COVER COUNTS
+  int replay_forwarded_hits = 0;
+  int free_label_in_transit_hits = 0;
+  int rebuild_taken_hits = 0;
+  int pool_discard_hits = 0;
+  int pool_discard_four_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      replay_forwarded_hits <= replay_forwarded_hits + reach_replay_forwarded;
+      free_label_in_transit_hits <= free_label_in_transit_hits + reach_free_label_in_transit;
+      rebuild_taken_hits <= rebuild_taken_hits + reach_rebuild_taken;
+      pool_discard_hits <= pool_discard_hits + reach_pool_discard;
+      pool_discard_four_hits <= pool_discard_four_hits + reach_pool_discard_four;
+    end
+  end
+
+  final begin
+    $display("CSW_COVER %m replay_forwarded %0d free_label_in_transit %0d rebuild_taken %0d",
+             replay_forwarded_hits, free_label_in_transit_hits, rebuild_taken_hits);
+    $display("CSW_COVER %m pool_discard %0d pool_discard_four %0d", pool_discard_hits,
+             pool_discard_four_hits);
+  end
 
 endmodule

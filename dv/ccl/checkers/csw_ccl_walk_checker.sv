@@ -67,6 +67,9 @@ module csw_ccl_walk_checker #(
     input wire                                                     stack_push,
     input wire                                                     stack_pop,
     input wire                                                     stack_mark,
+    input wire [                                              2:0] stack_cached,
+    input wire                                                     stack_fetch_return,
+    input wire                                                     stack_fetch_accept,
     input wire                                                     acc_valid,
     input wire [                                              2:0] cmd_count,
     input wire                                                     cmd_push0,
@@ -77,6 +80,7 @@ module csw_ccl_walk_checker #(
     input wire                                                     bank_read_parity,
     input wire                                                     hold_push,
     input wire                                                     hold_push_ready,
+    input wire [                                              2:0] hold_count,
     input wire [                                              3:0] queue_count,
     input wire                                                     queue_push,
     input wire                                                     queue_pop,
@@ -93,6 +97,7 @@ module csw_ccl_walk_checker #(
   localparam CMD_QUEUE_DEPTH = 4;
   localparam QUEUE_DEPTH = 10;
   localparam STACK_CACHE = 4;
+  localparam HOLD_DEPTH = 4;
 
   wire run_take = run_valid && run_ready;
   wire [LABEL_WIDTH+13+3*12+23+35+28+4:0] cmd_payload = {
@@ -319,36 +324,112 @@ module csw_ccl_walk_checker #(
   else $error("csw_ccl_walk: lookahead queue overflow");
 
   // COVER POINTS
+  // Each cover property is also counted here and printed as a CSW_COVER line at the end of
+  // the run, because the simulator reports no cover properties of its own.
+  wire reach_stack_beyond_cache = walking && stack_depth > STACK_CACHE;
+  wire reach_stack_depth_16 = walking && stack_depth >= 16;
+  wire reach_stack_pop_after_push = step && stack_pop && pushed_reg;
+  wire reach_stack_top_in_flight = walking && top_valid && !top_ready;
+  wire reach_stack_refill = walking && stack_fetch_accept;
+  wire reach_stack_refill_at_pop = walking && stack_fetch_accept && stack_pop && stack_cached == 1;
+  wire reach_stack_fetch_dropped = walking && stack_fetch_return && !stack_fetch_accept;
+  wire reach_hold_full = hold_count == HOLD_DEPTH;
+  wire reach_touched_flag_down = step && mark_below;
+  wire reach_chain_of_two_losers = cmd_valid && cmd_ready && cmd_kind == `CSW_CCL_CMD_COMMIT &&
+      gathers >= 2;
+  wire reach_label_reused_in_row = alloc_take && freed_bits[alloc_label];
+  wire reach_alloc_waits_for_label = step_go && fresh && !alloc_exhausted && !alloc_valid;
+  wire reach_label_overflow = overflow;
+  wire reach_rebuild_taken = rebuild_valid && rebuild_ready;
+
   stack_beyond_cache :
-  cover property (@(posedge clk) disable iff (!rst_n) walking && stack_depth > STACK_CACHE);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_stack_beyond_cache);
 
   stack_depth_16 :
-  cover property (@(posedge clk) disable iff (!rst_n) walking && stack_depth >= 16);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_stack_depth_16);
 
   stack_pop_after_push :
-  cover property (@(posedge clk) disable iff (!rst_n) step && stack_pop && pushed_reg);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_stack_pop_after_push);
 
   stack_top_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n) walking && top_valid && !top_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_stack_top_in_flight);
+
+  stack_refill :
+  cover property (@(posedge clk) disable iff (!rst_n) reach_stack_refill);
+
+  stack_refill_at_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) reach_stack_refill_at_pop);
+
+  stack_fetch_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) reach_stack_fetch_dropped);
+
+  hold_full :
+  cover property (@(posedge clk) disable iff (!rst_n) reach_hold_full);
 
   touched_flag_down :
-  cover property (@(posedge clk) disable iff (!rst_n) step && mark_below);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_touched_flag_down);
 
   chain_of_two_losers :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      cmd_valid && cmd_ready && cmd_kind == `CSW_CCL_CMD_COMMIT && gathers >= 2);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_chain_of_two_losers);
 
   label_reused_in_row :
-  cover property (@(posedge clk) disable iff (!rst_n) alloc_take && freed_bits[alloc_label]);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_label_reused_in_row);
 
   alloc_waits_for_label :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      step_go && fresh && !alloc_exhausted && !alloc_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_alloc_waits_for_label);
 
   label_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) overflow);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_label_overflow);
 
   rebuild_taken :
-  cover property (@(posedge clk) disable iff (!rst_n) rebuild_valid && rebuild_ready);
+  cover property (@(posedge clk) disable iff (!rst_n) reach_rebuild_taken);
+
+  // COVER COUNTS
+  int stack_beyond_cache_hits = 0;
+  int stack_depth_16_hits = 0;
+  int stack_pop_after_push_hits = 0;
+  int stack_top_in_flight_hits = 0;
+  int stack_refill_hits = 0;
+  int stack_refill_at_pop_hits = 0;
+  int stack_fetch_dropped_hits = 0;
+  int hold_full_hits = 0;
+  int touched_flag_down_hits = 0;
+  int chain_of_two_losers_hits = 0;
+  int label_reused_in_row_hits = 0;
+  int alloc_waits_for_label_hits = 0;
+  int label_overflow_hits = 0;
+  int rebuild_taken_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      stack_beyond_cache_hits <= stack_beyond_cache_hits + reach_stack_beyond_cache;
+      stack_depth_16_hits <= stack_depth_16_hits + reach_stack_depth_16;
+      stack_pop_after_push_hits <= stack_pop_after_push_hits + reach_stack_pop_after_push;
+      stack_top_in_flight_hits <= stack_top_in_flight_hits + reach_stack_top_in_flight;
+      stack_refill_hits <= stack_refill_hits + reach_stack_refill;
+      stack_refill_at_pop_hits <= stack_refill_at_pop_hits + reach_stack_refill_at_pop;
+      stack_fetch_dropped_hits <= stack_fetch_dropped_hits + reach_stack_fetch_dropped;
+      hold_full_hits <= hold_full_hits + reach_hold_full;
+      touched_flag_down_hits <= touched_flag_down_hits + reach_touched_flag_down;
+      chain_of_two_losers_hits <= chain_of_two_losers_hits + reach_chain_of_two_losers;
+      label_reused_in_row_hits <= label_reused_in_row_hits + reach_label_reused_in_row;
+      alloc_waits_for_label_hits <= alloc_waits_for_label_hits + reach_alloc_waits_for_label;
+      label_overflow_hits <= label_overflow_hits + reach_label_overflow;
+      rebuild_taken_hits <= rebuild_taken_hits + reach_rebuild_taken;
+    end
+  end
+
+  final begin
+    $display("CSW_COVER %m stack_beyond_cache %0d stack_depth_16 %0d stack_pop_after_push %0d",
+             stack_beyond_cache_hits, stack_depth_16_hits, stack_pop_after_push_hits);
+    $display("CSW_COVER %m stack_top_in_flight %0d stack_refill %0d stack_refill_at_pop %0d",
+             stack_top_in_flight_hits, stack_refill_hits, stack_refill_at_pop_hits);
+    $display("CSW_COVER %m stack_fetch_dropped %0d hold_full %0d touched_flag_down %0d",
+             stack_fetch_dropped_hits, hold_full_hits, touched_flag_down_hits);
+    $display("CSW_COVER %m chain_of_two_losers %0d label_reused_in_row %0d",
+             chain_of_two_losers_hits, label_reused_in_row_hits);
+    $display("CSW_COVER %m alloc_waits_for_label %0d label_overflow %0d rebuild_taken %0d",
+             alloc_waits_for_label_hits, label_overflow_hits, rebuild_taken_hits);
+  end
 
 endmodule
