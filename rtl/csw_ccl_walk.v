@@ -183,7 +183,6 @@ module csw_ccl_walk #(
   wire                               stack_pop;
   wire                               stack_mark;
   wire                               top_valid;
-  wire                               top_ready;
   wire [            LABEL_WIDTH-1:0] top_sor;
   wire [            LABEL_WIDTH-1:0] top_cur;
   wire                               top_touched;
@@ -518,7 +517,6 @@ module csw_ccl_walk #(
       .pop(stack_pop),
       .mark_top(stack_mark),
       .top_valid(top_valid),
-      .top_ready(top_ready),
       .top_sor(top_sor),
       .top_cur(top_cur),
       .top_touched(top_touched),
@@ -526,12 +524,13 @@ module csw_ccl_walk #(
   );
 
   // STEP
-  // A step waits for room for two commands, the stack top, the next previous-row run when
-  // it takes b, and a label when it takes a fresh run. An allocation that finds every label
-  // live is the label overflow, and the step does not take place.
+  // A step waits for room for two commands, the next previous-row run when it takes b, and a
+  // label when it takes a fresh run. An allocation that finds every label live is the label
+  // overflow, and the step does not take place. The stack top needs no wait, because the
+  // stack refills its flops faster than one pop a cycle can empty them.
   assign step_ready = (state_reg == STATE_WALK) && (a_present || a_over) && b0_valid &&
       !(a_over && b_over) && !read_stop;
-  assign step_go = step_ready && cmd_room_two && top_ready && (!take_b || b1_valid);
+  assign step_go = step_ready && cmd_room_two && (!take_b || b1_valid);
   assign overflow_now = step_go && fresh && alloc_exhausted;
   assign step = step_go && (!fresh || (alloc_valid && !alloc_exhausted));
 

@@ -17,7 +17,6 @@ module csw_ccl_walk_stack #(
 
     // TOP ENTRY
     output wire                       top_valid,
-    output wire                       top_ready,
     output wire [    LABEL_WIDTH-1:0] top_sor,
     output wire [    LABEL_WIDTH-1:0] top_cur,
     output wire                       top_touched,
@@ -64,7 +63,6 @@ module csw_ccl_walk_stack #(
   assign marked_entry = {cache_reg[0][ENTRY_WIDTH-1:1], 1'b1};
 
   assign top_valid = (depth_reg != {POSITION_WIDTH{1'b0}});
-  assign top_ready = !top_valid || (cached_reg != {CACHED_WIDTH{1'b0}});
   assign top_sor = cache_reg[0][ENTRY_WIDTH-1-:LABEL_WIDTH];
   assign top_cur = cache_reg[0][LABEL_WIDTH:1];
   assign top_touched = cache_reg[0][0];
@@ -74,7 +72,8 @@ module csw_ccl_walk_stack #(
   // Entries below the cached ones are fetched one a cycle while the cache, counting the
   // fetches in flight, has room. The address uses the counts before this cycle's push or
   // pop, which leave the cache bottom in place unless a push finds the cache full, and then
-  // no fetch is issued.
+  // no fetch is issued. With one pop a cycle at most, this keeps the top entry cached
+  // whenever the stack holds one, so the walk never waits for the RAM.
   assign in_flight = {{(CACHED_WIDTH - 1) {1'b0}}, fetch1_valid_reg} +
       {{(CACHED_WIDTH - 1) {1'b0}}, fetch2_valid_reg};
   assign held = {{(POSITION_WIDTH - CACHED_WIDTH) {1'b0}}, cached_reg + in_flight};

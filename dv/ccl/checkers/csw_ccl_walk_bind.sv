@@ -57,7 +57,6 @@ bind csw_ccl_walk csw_ccl_walk_checker #(
     .b1_sor(b1_sor),
     .class_sor(class_sor_reg),
     .top_valid(top_valid),
-    .top_ready(top_ready),
     .top_sor(top_sor),
     .stack_depth(stack_depth),
     .stack_push(stack_push),

@@ -61,7 +61,6 @@ module csw_ccl_walk_checker #(
     input wire [                               $clog2(LABELS)-1:0] b1_sor,
     input wire [                               $clog2(LABELS)-1:0] class_sor,
     input wire                                                     top_valid,
-    input wire                                                     top_ready,
     input wire [                               $clog2(LABELS)-1:0] top_sor,
     input wire [$clog2((MAX_WIDTH/4 > 4 ? MAX_WIDTH/4 : 4)+1)-1:0] stack_depth,
     input wire                                                     stack_push,
@@ -290,9 +289,10 @@ module csw_ccl_walk_checker #(
   ))
   else $error("csw_ccl_walk: two stack operations in one step");
 
-  stack_top_held :
-  assert property (@(posedge clk) disable iff (!rst_n) step |-> top_ready)
-  else $error("csw_ccl_walk: step without the stack top in flops");
+  // The refill keeps the top in flops, so a step never needs to wait for the stack RAM.
+  stack_top_cached :
+  assert property (@(posedge clk) disable iff (!rst_n) top_valid |-> stack_cached != 0)
+  else $error("csw_ccl_walk: stack top not in flops with %0d entries on the stack", stack_depth);
 
   // CHAINS
   fresh_without_chain :
@@ -329,10 +329,10 @@ module csw_ccl_walk_checker #(
   wire reach_stack_beyond_cache = walking && stack_depth > STACK_CACHE;
   wire reach_stack_depth_16 = walking && stack_depth >= 16;
   wire reach_stack_pop_after_push = step && stack_pop && pushed_reg;
-  wire reach_stack_top_in_flight = walking && top_valid && !top_ready;
   wire reach_stack_refill = walking && stack_fetch_accept;
   wire reach_stack_refill_at_pop = walking && stack_fetch_accept && stack_pop && stack_cached == 1;
   wire reach_stack_fetch_dropped = walking && stack_fetch_return && !stack_fetch_accept;
+  wire reach_stack_fetch_moved = reach_stack_fetch_dropped && stack_pop;
   wire reach_hold_full = hold_count == HOLD_DEPTH;
   wire reach_touched_flag_down = step && mark_below;
   wire reach_chain_of_two_losers = cmd_valid && cmd_ready && cmd_kind == `CSW_CCL_CMD_COMMIT &&
@@ -351,9 +351,6 @@ module csw_ccl_walk_checker #(
   stack_pop_after_push :
   cover property (@(posedge clk) disable iff (!rst_n) reach_stack_pop_after_push);
 
-  stack_top_in_flight :
-  cover property (@(posedge clk) disable iff (!rst_n) reach_stack_top_in_flight);
-
   stack_refill :
   cover property (@(posedge clk) disable iff (!rst_n) reach_stack_refill);
 
@@ -362,6 +359,9 @@ module csw_ccl_walk_checker #(
 
   stack_fetch_dropped :
   cover property (@(posedge clk) disable iff (!rst_n) reach_stack_fetch_dropped);
+
+  stack_fetch_moved :
+  cover property (@(posedge clk) disable iff (!rst_n) reach_stack_fetch_moved);
 
   hold_full :
   cover property (@(posedge clk) disable iff (!rst_n) reach_hold_full);
@@ -388,10 +388,10 @@ module csw_ccl_walk_checker #(
   int stack_beyond_cache_hits = 0;
   int stack_depth_16_hits = 0;
   int stack_pop_after_push_hits = 0;
-  int stack_top_in_flight_hits = 0;
   int stack_refill_hits = 0;
   int stack_refill_at_pop_hits = 0;
   int stack_fetch_dropped_hits = 0;
+  int stack_fetch_moved_hits = 0;
   int hold_full_hits = 0;
   int touched_flag_down_hits = 0;
   int chain_of_two_losers_hits = 0;
@@ -405,10 +405,10 @@ module csw_ccl_walk_checker #(
       stack_beyond_cache_hits <= stack_beyond_cache_hits + reach_stack_beyond_cache;
       stack_depth_16_hits <= stack_depth_16_hits + reach_stack_depth_16;
       stack_pop_after_push_hits <= stack_pop_after_push_hits + reach_stack_pop_after_push;
-      stack_top_in_flight_hits <= stack_top_in_flight_hits + reach_stack_top_in_flight;
       stack_refill_hits <= stack_refill_hits + reach_stack_refill;
       stack_refill_at_pop_hits <= stack_refill_at_pop_hits + reach_stack_refill_at_pop;
       stack_fetch_dropped_hits <= stack_fetch_dropped_hits + reach_stack_fetch_dropped;
+      stack_fetch_moved_hits <= stack_fetch_moved_hits + reach_stack_fetch_moved;
       hold_full_hits <= hold_full_hits + reach_hold_full;
       touched_flag_down_hits <= touched_flag_down_hits + reach_touched_flag_down;
       chain_of_two_losers_hits <= chain_of_two_losers_hits + reach_chain_of_two_losers;
@@ -422,10 +422,11 @@ module csw_ccl_walk_checker #(
   final begin
     $display("CSW_COVER %m stack_beyond_cache %0d stack_depth_16 %0d stack_pop_after_push %0d",
              stack_beyond_cache_hits, stack_depth_16_hits, stack_pop_after_push_hits);
-    $display("CSW_COVER %m stack_top_in_flight %0d stack_refill %0d stack_refill_at_pop %0d",
-             stack_top_in_flight_hits, stack_refill_hits, stack_refill_at_pop_hits);
-    $display("CSW_COVER %m stack_fetch_dropped %0d hold_full %0d touched_flag_down %0d",
-             stack_fetch_dropped_hits, hold_full_hits, touched_flag_down_hits);
+    $display("CSW_COVER %m stack_refill %0d stack_refill_at_pop %0d", stack_refill_hits,
+             stack_refill_at_pop_hits);
+    $display("CSW_COVER %m stack_fetch_dropped %0d stack_fetch_moved %0d hold_full %0d",
+             stack_fetch_dropped_hits, stack_fetch_moved_hits, hold_full_hits);
+    $display("CSW_COVER %m touched_flag_down %0d", touched_flag_down_hits);
     $display("CSW_COVER %m chain_of_two_losers %0d label_reused_in_row %0d",
              chain_of_two_losers_hits, label_reused_in_row_hits);
     $display("CSW_COVER %m alloc_waits_for_label %0d label_overflow %0d rebuild_taken %0d",
