@@ -73,3 +73,27 @@ $(addprefix test-,$(CCL_UF_TESTS)): test-ccl-uf-%:
 	@dv/scripts/run_sim.sh ccl-uf-$* $(LOG_DIR) $(call ccl_uf_seed,$*) tb $(CCL_UF_FILES) \
 	  $(filter -G%,$(CCL_UF_$*)) $(call ccl_uf_random_init,$(call ccl_uf_seed,$*)) \
 	  +uf_cases=$(BUILD)/cases +uf_name=ccl-uf-$*
+
+# Proofs that the open-class stack keeps its top entry in flops and that the entry is the
+# top of a reference stack, at 16 entries of one-bit labels, and a cover run that reaches a
+# refill at a pop and a dropped fetch. They run outside make test.
+CCL_STACK_PROOFS := cached data reach
+CCL_STACK_PROOF_DIR = $(BUILD)/prove/ccl_walk_stack
+
+.PHONY: prove-ccl-walk-stack
+prove-ccl-walk-stack:
+	@command -v sby >/dev/null || { echo "missing tool: sby"; exit 1; }
+	@mkdir -p $(CCL_STACK_PROOF_DIR)
+	@status=0; \
+	for task in $(CCL_STACK_PROOFS); do \
+	  log=$(CCL_STACK_PROOF_DIR)/$$task.log; \
+	  TMPDIR=/tmp timeout 1500 sby -f -d $(CCL_STACK_PROOF_DIR)/$$task \
+	    dv/units/ccl_uf/csw_ccl_walk_stack.sby $$task >$$log 2>&1; \
+	  if [ $$? -eq 0 ] && grep -q 'DONE (PASS' $$log; then \
+	    echo "PASS ccl-walk-stack.$$task"; \
+	  else \
+	    echo "FAIL ccl-walk-stack.$$task (log $$log)"; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
