@@ -4,7 +4,7 @@ module tb;
   parameter int MAX_WIDTH = 32;
   parameter int LABELS = 16;
   parameter int MODE = 0;  // 0 basic, 1 replay order, 2 free then allocate, 3 exhaustion,
-                           // 4 random, 5 resets in mid-traffic
+                           // 4 random, 5 resets in mid-traffic, 6 rebuild discards
   parameter int ROWS = 200;  // rows of random traffic
   parameter int WATCHDOG_CYCLES = 400000;
 
@@ -660,6 +660,43 @@ module tb;
     end
   endtask
 
+  // A rebuild drops the labels left in the prefetch queue. Rebuilds with 0 to 4 labels
+  // queued, with and without a take in the cycle before (so a read is in flight), and with
+  // every label free, each followed by every label taken in order.
+  task automatic test_discard();
+    int got;
+    int free_counts[7];
+    int head_wait;
+    int worst_head_wait;
+    free_counts = '{0, 1, 2, 4, 5, 6, LABELS};
+    worst_head_wait = 0;
+    foreach (free_counts[f]) begin
+      for (int take_before = 0; take_before < 2; take_before++) begin
+        int leave;
+        leave = free_counts[f] + take_before;
+        if (leave > LABELS) continue;
+        rebuild();
+        while (LABELS - live_count > leave) take(got);
+        idle(4);
+        if (take_before && leave > 0) take(got);
+        rebuild();
+        head_wait = 0;
+        while (!alloc_valid && head_wait < 64) begin
+          tick();
+          head_wait++;
+        end
+        if (head_wait > worst_head_wait) worst_head_wait = head_wait;
+        for (int i = 0; i < LABELS; i++) begin
+          take(got);
+          if (got != i) fail($sformatf("label %0d taken as number %0d after a rebuild", got, i));
+        end
+      end
+    end
+    $display("CSW_MEASURE worst_head_wait_after_rebuild %0d", worst_head_wait);
+    if (dut.u_labels_checker.pool_discard_four_hits == 0)
+      fail("no rebuild dropped four prefetched labels");
+  endtask
+
   // RANDOM TRAFFIC
   function automatic int pick_root(input bit fresh_ok);
     int candidates[$];
@@ -797,6 +834,7 @@ module tb;
       3: test_exhaustion();
       4: test_random(ROWS, 1'b0);
       5: test_random(ROWS, 1'b1);
+      6: test_discard();
       default: fail("unknown mode");
     endcase
     idle(4);

@@ -12,6 +12,7 @@ CCL_LABELS_MODE_free := -GMODE=2
 CCL_LABELS_MODE_exhaust := -GMODE=3
 CCL_LABELS_MODE_random := -GMODE=4
 CCL_LABELS_MODE_reset := -GMODE=5
+CCL_LABELS_MODE_discard := -GMODE=6
 CCL_LABELS_SEED_basic-16 := 41
 CCL_LABELS_SEED_basic-full := 42
 CCL_LABELS_SEED_replay-16 := 43
@@ -25,9 +26,11 @@ CCL_LABELS_SEED_random-16 := 50
 CCL_LABELS_SEED_random-full := 51
 CCL_LABELS_SEED_reset-8 := 52
 CCL_LABELS_SEED_reset-16 := 53
+CCL_LABELS_SEED_discard-8 := 54
+CCL_LABELS_SEED_discard-16 := 55
 
 CCL_LABELS_TESTS := $(addprefix ccl-labels-,basic-16 basic-full replay-16 replay-full free-8 free-16 \
-  exhaust-8 exhaust-16 random-8 random-16 random-full reset-8 reset-16)
+  exhaust-8 exhaust-16 random-8 random-16 random-full reset-8 reset-16 discard-8 discard-16)
 TESTS += $(CCL_LABELS_TESTS)
 
 $(addprefix test-,$(CCL_LABELS_TESTS)): test-ccl-labels-%:

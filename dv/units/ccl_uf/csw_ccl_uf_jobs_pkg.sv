@@ -22,6 +22,9 @@ package csw_ccl_uf_jobs_pkg;
   localparam int TEST_CUT_EVERY = 16;
   localparam int TEST_OVERFLOW_EVERY = 17;
   localparam int TEST_BACK_TO_BACK = 18;
+  localparam int TEST_LABEL_WAIT = 19;
+  localparam int TEST_STACK_REFILL = 20;
+  localparam int TEST_HOLD_FULL = 21;
 
   // RUN STREAM ENTRY
   typedef struct {

@@ -861,6 +861,155 @@ task automatic back_to_back_test();
   end
 endtask
 
+// Single pixels at every other column, in row 0 where ORDER holds "F" and in row 1 where
+// it holds "T". Walking row 1 then takes a fresh label at each "T" and frees a completed root
+// at each "F", one step a cycle, in that order.
+function automatic void paint_steps(string order, ref bit mask[]);
+  int width;
+  width = 2 * order.len() - 1;
+  mask = new[2 * width];
+  for (int i = 0; i < order.len(); i++) begin
+    if (order[i] == "F") mask[2*i] = 1'b1;
+    else mask[width+2*i] = 1'b1;
+  end
+endfunction
+
+function automatic string repeat_step(string step, int count);
+  string steps;
+  steps = "";
+  for (int i = 0; i < count; i++) steps = {steps, step};
+  return steps;
+endfunction
+
+// A fresh step that finds the head of the label pool empty while a freed label is still on
+// its way through the FIFO. Row 0 leaves two classes and LABELS - 2 free labels, four of
+// them prefetched. Row 1 takes all but three, which drains the FIFO's RAM while a read is in
+// flight, so the root freed next follows that read through the RAM. Two takes, a second
+// free and two more takes empty the prefetch queue, and the next take waits for the first
+// freed label, which is not an overflow but the take that makes every label live, so one
+// take more overflows.
+task automatic label_wait_test();
+  string order;
+  bit mask[];
+  int width;
+  gap_percent = 0;
+  stall_percent = 0;
+  order = {repeat_step("T", LABELS - 5), "FTTFTTT"};
+  width = 2 * order.len() - 1;
+  for (int connect8 = 0; connect8 < 2; connect8++) begin
+    paint_steps(order, mask);
+    add_expected("wait", width, 2, connect8[0], mask, LABELS + 2, 1'b0);
+    drain();
+    paint_steps({order, "T"}, mask);
+    add_overflow("wait_then_overflow", width + 2, 2, connect8[0], mask, 1'b1, 1, width + 1);
+    drain();
+  end
+
+  // The same with the frees one step later or earlier, and with record stalls
+  for (int shift = -1; shift <= 1; shift += 2) begin
+    order = {repeat_step("T", LABELS - 5 + shift), "FTTFTT", repeat_step("T", 1 - shift)};
+    paint_steps(order, mask);
+    add_both($sformatf("shifted%0d", shift + 1), 2 * order.len() - 1, 2, mask);
+    drain();
+  end
+  stall_percent = 30;
+  order = {repeat_step("T", LABELS - 5), "FTTFTTT"};
+  paint_steps(order, mask);
+  add_both("stalls", 2 * order.len() - 1, 2, mask);
+endtask
+
+// Classes of the previous row nested deeper than the four cached stack entries, popped one
+// a step, so the top entry keeps coming back from the stack RAM. A tower of arches of each
+// depth from 5 to 12, with different rows below, and a nest where a fetch meets a push into a
+// full cache.
+task automatic stack_refill_test();
+  bit mask[];
+  int width;
+  int height;
+  gap_percent = 0;
+  for (int stalls = 0; stalls < 2; stalls++) begin
+    drain();
+    stall_percent = stalls ? 30 : 0;
+    for (int depth = 5; depth <= 12; depth++) begin
+      width = 4 * depth - 1;
+      if (width > MAX_WIDTH) break;
+      for (int kind = TAIL_NONE; kind < TAILS; kind++) begin
+        if (kind == TAIL_RANDOM && stalls == 0) continue;
+        height = 2 * depth + ((kind == TAIL_NONE) ? 0 : TAIL_ROWS);
+        mask = new[width * height];
+        paint_arches(width, mask, 0, 0, depth, 2 * depth - 1);
+        paint_tail(width, mask, 0, depth, 2 * depth, kind);
+        add_both($sformatf("arches%0d_tail%0d_stall%0d", depth, kind, stalls), width, height,
+                 mask);
+      end
+    end
+
+    // Legs in the last arch row, by class: 1 2 3 4 5 6 6 5 7 8 7 5 4 3 2 1, with class 8 a
+    // post under arch 7. The walk of the row below pops class 5 at the end of class 6, pushes
+    // it and class 7 again at the next two steps, the second into a full cache, and pops
+    // class 7 at the post while the fetch issued after the first pop is still in flight.
+    width = 31;
+    height = 15;
+    for (int below = 0; below < 3; below++) begin
+      mask = new[width * height];
+      for (int i = 0; i < 5; i++) begin
+        paint_box(width, mask, 2 * i, 30 - 2 * i, 2 * i, 2 * i);
+        paint_box(width, mask, 2 * i, 2 * i, 2 * i, 13);
+        paint_box(width, mask, 30 - 2 * i, 30 - 2 * i, 2 * i, 13);
+      end
+      paint_box(width, mask, 14, 14, 8, 13);
+      paint_box(width, mask, 10, 12, 10, 10);
+      paint_box(width, mask, 10, 10, 10, 13);
+      paint_box(width, mask, 12, 12, 10, 13);
+      paint_box(width, mask, 16, 20, 10, 10);
+      paint_box(width, mask, 16, 16, 10, 13);
+      paint_box(width, mask, 20, 20, 10, 13);
+      paint_box(width, mask, 18, 18, 12, 13);
+      // Below: nothing, a bar under the whole nest, or only the outer legs going on
+      if (below == 1) paint_box(width, mask, 0, 30, 14, 14);
+      if (below == 2) begin
+        paint_box(width, mask, 0, 0, 14, 14);
+        paint_box(width, mask, 30, 30, 14, 14);
+      end
+      add_both($sformatf("nest_below%0d_stall%0d", below, stalls), width, height, mask);
+    end
+  end
+endtask
+
+// Rows whose end-of-row work outlasts the lookahead's first run buffer reads, so the hold
+// FIFO in front of the parent lookups fills: a row of pairs joined below a row of single
+// pixels (one union a run) and a comb whose teeth join in one row. Rows run back to back
+// and each is checked against the row bound.
+task automatic hold_full_test();
+  bit mask[];
+  int width;
+  gap_percent = 0;
+  stall_percent = 0;
+  measure_rows = 1'b1;
+  width = (MAX_WIDTH < 64) ? MAX_WIDTH : 64;
+  mask = new[width * 6];
+  for (int x = 0; x < width; x += 2) begin
+    mask[x] = 1'b1;
+    mask[2*width+x] = 1'b1;
+    mask[4*width+x] = 1'b1;
+  end
+  for (int x = 0; x + 2 < width; x += 4) begin
+    paint_box(width, mask, x, x + 2, 1, 1);
+    paint_box(width, mask, x, x + 2, 3, 3);
+    paint_box(width, mask, x, x + 2, 5, 5);
+  end
+  add_both("pairs", width, 6, mask);
+  drain();
+  mask = csw_ccl_masks_pkg::comb(width, 12, width / 4, 2, 2);
+  add_both("comb", width, 12, mask);
+  drain();
+  flip_rows(width, 12, mask);
+  add_both("comb_flipped", width, 12, mask);
+  drain();
+  mask = csw_ccl_masks_pkg::checkerboard(width, 8, 0);
+  add_both("checkerboard", width, 8, mask);
+endtask
+
 // Counts that show a test reached what it was written for
 function automatic void check_goals();
   case (TEST)
@@ -874,6 +1023,17 @@ function automatic void check_goals();
     if (ending_hits[3] == 0) fail("no cut job ended with both a read error and an overflow");
     TEST_OVERFLOW_EVERY:
     if (ending_hits[2] == 0 || ending_hits[6] == 0) fail("no overflow in one connectivity");
+    TEST_LABEL_WAIT:
+    if (u_walk.u_walk_checker.alloc_waits_for_label_hits == 0)
+      fail("no fresh step waited for a label on its way through the FIFO");
+    TEST_STACK_REFILL: begin
+      if (u_walk.u_walk_checker.stack_refill_at_pop_hits == 0)
+        fail("no stack entry came back from the RAM at a pop of the last cached one");
+      if (u_walk.u_walk_checker.stack_fetch_moved_hits == 0)
+        fail("no stack fetch was dropped because a push into a full cache moved its place");
+    end
+    TEST_HOLD_FULL:
+    if (u_walk.u_walk_checker.hold_full_hits == 0) fail("the lookahead hold FIFO never filled");
     default: ;
   endcase
 endfunction
@@ -899,6 +1059,9 @@ task automatic run_test();
     TEST_CUT_EVERY: cut_every_test();
     TEST_OVERFLOW_EVERY: overflow_every_test();
     TEST_BACK_TO_BACK: back_to_back_test();
+    TEST_LABEL_WAIT: label_wait_test();
+    TEST_STACK_REFILL: stack_refill_test();
+    TEST_HOLD_FULL: hold_full_test();
     default: fail($sformatf("unknown test %0d", TEST));
   endcase
 endtask

@@ -54,11 +54,17 @@ CCL_UF_overflow-pool8 := -GTEST=17 $(CCL_UF_SIZE_pool8-wide) 123 -GJOBS=100
 CCL_UF_overflow-pool12 := -GTEST=17 $(CCL_UF_SIZE_pool12) 127 -GJOBS=100
 CCL_UF_overflow-pool16 := -GTEST=17 $(CCL_UF_SIZE_pool16-wide) 124 -GJOBS=100
 CCL_UF_back-to-back := -GTEST=18 $(CCL_UF_SIZE_unit) 125 -GJOBS=400
+CCL_UF_label-wait-pool8 := -GTEST=19 $(CCL_UF_SIZE_pool8) 128
+CCL_UF_label-wait-pool16 := -GTEST=19 $(CCL_UF_SIZE_pool16) 129
+CCL_UF_label-wait-full := -GTEST=19 $(CCL_UF_SIZE_full) 130
+CCL_UF_stack-refill := -GTEST=20 $(CCL_UF_SIZE_unit) 131
+CCL_UF_hold-full := -GTEST=21 $(CCL_UF_SIZE_unit) 132
 
 CCL_UF_TESTS := $(addprefix ccl-uf-,smoke all4x4-c4 all4x4-c8 random random-full random-pool16 \
   directed c1 c2-pool8 c2-full read-error reset reset-pulse stall row-bound-c4 row-bound-c8 \
   row-bound-comb row-bound-random deep long-stall cut-every overflow-pool4 overflow-pool5 \
-  overflow-pool8 overflow-pool12 overflow-pool16 back-to-back)
+  overflow-pool8 overflow-pool12 overflow-pool16 back-to-back label-wait-pool8 label-wait-pool16 \
+  label-wait-full stack-refill hold-full)
 TESTS += $(CCL_UF_TESTS)
 
 # CCL_SEED, when set, replaces every test's own seed (see regress-ccl).
