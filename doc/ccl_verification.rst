@@ -86,7 +86,17 @@ Test                           Content
 ``ccl-uf-row-bound-c4``,       C3: every row of the 512 x 512 checkerboards, a comb with 127
 ``-c8``, ``-comb``,            unions in one row, and 300 random masks checked against
 ``-random``                    ``R(y) + R(y-1) + max(U(y-1), U(y-2)) + 16`` cycles
+``ccl-uf-label-wait-pool8``,   C2: a fresh step waits for a freed label still on its way
+``-pool16``, ``-full``         through the label FIFO, at the pool's end, and the same row one
+                               take longer overflows at that take
+``ccl-uf-stack-refill``        nested arches 5 to 12 deep and a nest that drops a stack read
+                               after a push into the full cache
+``ccl-uf-hold-full``           rows whose row-end work fills the lookahead hold FIFO, with the
+                               row bound checked
 =============================  ===============================================================
+
+The last three fail when the walk checker did not count the cover point
+they are written for.
 
 Top-level testbench
 -------------------
@@ -151,16 +161,19 @@ Unit tests and checkers
 The label, statistics, run, output and register units have unit testbenches
 of their own (``ccl-labels-*``, ``ccl-stats-*``, ``ccl-runs-*``,
 ``ccl-out-*``, ``ccl-regs-*``), each against a small model in the
-testbench. Their content is in each unit's design notes.
+testbench. Their content is in each unit's design notes. Among them,
+``ccl-labels-discard-8`` and ``-16`` rebuild the label pool with labels left
+in its prefetch queue and fail unless four of them were dropped.
 
 Each unit has a bound checker in ``dv/ccl/checkers``, and
 ``csw_fifo_checker`` and ``csw_skid_checker`` bind to every FIFO and skid
 buffer. Among their assertions:
 
 * the walk: a previous-row run whose start-of-row root is neither the stack
-  top's nor new never occurs, the stack is empty at every row end, no
-  request reaches the label unit while its tables are busy, ready and valid
-  outputs are low in reset;
+  top's nor new never occurs, the stack is empty at every row end and holds
+  its top entry in flops whenever it is not empty, no request reaches the
+  label unit while its tables are busy, ready and valid outputs are low in
+  reset;
 * the label unit: no label is allocated while live, the live count and
   ``alloc_exhausted`` match a per-label shadow, the pool holds every label
   after a fill or rebuild;
@@ -178,10 +191,18 @@ per row, stack depth, label reuse within a row, a winner that loses later in
 the same row, and two chains of one class in one row, and prints the counts
 as ``CSW_COVER`` lines, because the simulator prints no covergroup report.
 The walk and label checkers hold cover properties for stack depths beyond the
-flop cache and of 16 or more, a pop right after a push, the touched flag
-moving down, chains with two or more losers, replay forwarding, a label freed
-and taken again in one row, overflow and rebuild. The CCL tests do not yet
-run in ``make coverage``, so these are not read back in CI.
+flop cache and of 16 or more, a pop right after a push, a stack entry read
+back from the RAM (also in the cycle of a pop of the last cached one), a
+stack read dropped (also because a push moved its place), the lookahead hold
+FIFO full, the touched flag moving down, chains with two or more losers,
+replay forwarding, a label freed and taken again in one row, a fresh step
+waiting for a label on its way through the FIFO, a label free but not at the
+head, overflow, rebuild and the pool's discard of queued labels after a
+rebuild. The checkers count each one and print the counts as ``CSW_COVER``
+lines, and the unit notes of the walk and the label unit list the tests that
+reached each in the run of every CCL test on commit ``27b4b47``. Every one
+was reached. The CCL tests do not yet run in ``make coverage``, so these are
+not read back in CI.
 
 Targets
 -------
@@ -213,7 +234,10 @@ the CCL benches and checkers, 12 were never hit: ten are covergroup crosses
 that cannot occur (a burst that would cross 256 bytes, a capacity outcome
 with no kept record), and two are walk cover properties (a stack top still
 being fetched, an allocation waiting for a label on its way through the free
-FIFO) that the stack refill and the free FIFO's bypass keep from occurring.
+FIFO). The first state cannot occur, which a proof shows, so the walk no
+longer waits for it and its checker asserts that it never occurs. The second
+is required by the overflow rule and is now reached by
+``ccl-uf-label-wait-*``. Both are explained in the walk's design notes.
 
 Seed sweep outside CI
 ---------------------
@@ -240,5 +264,8 @@ Not run
 
 * Line and branch coverage of the CCL RTL and its cover points are not
   checked in CI, and the figures above come from one run by hand.
-* There are no formal proofs of the CCL units.
+* ``make formal`` holds no proof of the CCL units. One proof stands outside
+  it: ``make prove-ccl-walk-stack`` shows that the walk's open-class stack
+  keeps its top entry in flops and returns the right entry, at 16 entries of
+  one-bit labels.
 * No CCL netlist has been laid out, simulated or proved equal to the RTL.

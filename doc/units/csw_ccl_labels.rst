@@ -103,11 +103,26 @@ label (a completed root or a released loser), and ``alloc_exhausted`` is
 registered from the count's next value. So a label taken in cycle t is live
 from cycle t + 1, a label freed in cycle t is free from cycle t + 1, and
 ``alloc_exhausted`` is high exactly when every label is live, whatever the
-position of the freed labels in the FIFO. ``alloc_valid`` can be low for a
-few cycles while ``alloc_exhausted`` is low, after a release of losers into
-an empty FIFO or after a refill, and the walk then stalls. In the unit tests
-the head was never empty for more than one cycle while the tables were ready
-and a label was free.
+position of the freed labels in the FIFO. ``alloc_valid`` can therefore be
+low while ``alloc_exhausted`` is low, and the walk then stalls its fresh
+step. The overflow rule of the interface specification counts a label as
+free from the step after the walk freed it, wherever it is in the FIFO, so
+this stall is required and cannot be traded for an overflow.
+
+While the walk steps, the head can be empty with a label free when that
+label is being read from the RAM. A label freed while an older one is stored
+or being read goes into the RAM behind it, and the walk can reach this near
+the end of the pool. In ``ccl-uf-label-wait-*`` a row starts with the head,
+four prefetched labels and f - 5 stored ones, where f is the number of free
+labels. The row takes f - 3 labels at one a step, which empties the RAM with
+its last read in flight, frees a root, takes two, frees another and takes
+two more. Each freed root followed the read ahead of it into the RAM, the
+prefetch queue is now empty and the second root is still being read, so the
+next take finds no label at the head and waits one cycle for it.
+
+The unit tests of the pool take and free labels in patterns that the walk
+never produces, and in them the head was never empty for more than two
+cycles while the tables were ready and a label was free.
 
 The three push sources share one port and are never active together:
 
@@ -167,8 +182,12 @@ rises, and ``tables_ready`` in cycle ``LABELS + 1`` after a rebuild is
 taken. A rebuild also empties both merge logs and sets the live count to 0.
 The prefetch queue may still hold labels from before the rebuild. They are
 popped and dropped in the first cycles of the fill, and the fill's own
-labels go through the RAM until the queue is empty. The parent and last-run
-tables are not cleared, because each entry is written before it is read.
+labels go through the RAM until the queue is empty. A read in flight at the
+rebuild is cancelled with the read stages. ``ccl-labels-discard-*`` rebuilds
+with 0 to 4 labels queued, with and without a read in flight, and then takes
+every label in order, and at ``LABELS`` 8 and 16 the head was valid again
+when ``tables_ready`` rose. The parent and last-run tables are not cleared,
+because each entry is written before it is read.
 
 Verification
 ------------
@@ -200,12 +219,26 @@ and asserts the following:
 * The ready and valid outputs are low while ``rst_n`` is low, the outputs
   stay quiet through a reset, and ``alloc_label`` is held until taken.
 
-Its cover points are ``replay_forwarded`` (a replay write that takes its
-parent from an entry still in flight, the C1 case), ``free_label_in_transit``
-(a free label that has not reached the head) and ``rebuild_taken``. Counted
-with a scratch bind over the CCL tests, the forwarding was reached by the
-union-find tests ``ccl-uf-c1`` and ``ccl-uf-random*`` and by the top-level
-tests, and the rebuild by ``ccl-uf-c2-*`` and ``ccl-read-error``.
+The checker counts its cover points and prints the counts as
+``CSW_COVER`` lines at the end of every run. In the run of every CCL test on
+commit ``27b4b47`` they were reached as follows.
+
+===========================  ===============================================  ==============================
+Cover point                  Condition                                        Reached by
+===========================  ===============================================  ==============================
+``replay_forwarded``         a replay write takes its parent from an entry    ``ccl-uf-c1``,
+                             still in flight (the C1 case)                    ``ccl-uf-random*``, top-level
+                                                                              tests
+``free_label_in_transit``    a label is free but not at the head while the    ``ccl-labels-random-*``,
+                             tables are ready                                 ``ccl-labels-reset-*``,
+                                                                              ``ccl-uf-label-wait-*``
+``rebuild_taken``            a rebuild                                        ``ccl-uf-c2-*``,
+                                                                              ``ccl-read-error``
+``pool_discard``             a label left in the prefetch queue is dropped    ``ccl-labels-discard-*``,
+                             after a rebuild                                  ``ccl-uf-read-error``,
+                                                                              ``ccl-read-error``
+``pool_discard_four``        the same with all four entries queued            as ``pool_discard``
+===========================  ===============================================  ==============================
 
 =========================  ============================================================
 Test                       Content
@@ -227,6 +260,10 @@ Test                       Content
                            with lookups and unions, 5% rebuilds (30 rows at 1,024)
 ``ccl-labels-reset-*``     the random traffic with a reset of 1 to 10 cycles at row 200
                            and a take in the first cycle the tables are ready
+``ccl-labels-discard-*``   rebuilds with 0 to 4 labels in the prefetch queue, with and
+                           without a read in flight, each followed by every label taken in
+                           order, at ``LABELS`` 8 and 16; fails unless four queued labels
+                           were dropped
 =========================  ============================================================
 
 The tests print the fill time, the head stalls and the row-end overhead as

@@ -117,11 +117,19 @@ Step
 ----
 
 A step needs the current ``a`` (or the end of its row), the current ``b`` (or
-the end of the previous row), room for two commands, the stack top in flops,
-the next ``b`` when it takes ``b``, and a label when it takes a fresh run.
+the end of the previous row), room for two commands, the next ``b`` when it
+takes ``b``, and a label when it takes a fresh run. It never waits for the
+stack, whose top entry is always in flops (see below).
 The decision is one 12-bit magnitude compare of the run ends and the two
 compares of the touch rule against a reach of end plus one (8-connectivity)
 or end (4-connectivity), which is formed when a run is queued.
+
+A fresh step with ``alloc_valid`` low and ``alloc_exhausted`` low waits. A
+label is then free but still on its way through the label FIFO, and the
+overflow rule of the interface specification counts it as free, so the walk
+must wait for it rather than overflow. csw_ccl_labels describes when this
+happens. The label is then being read from the FIFO's RAM, so the wait is
+two cycles at most.
 
 Two flags tell which current runs belong to the open chain: ``a_touched``
 (the current ``a`` touched an earlier ``b``) and ``b_touched``. At most one
@@ -204,6 +212,44 @@ when it is no longer directly below the cache, or into a full cache, is
 dropped, because the RAM still holds the entry. Pops at one a cycle leave
 one cached entry at the top in the steady state.
 
+The top entry is in flops whenever the stack holds an entry, so the step has
+no wait for the stack RAM. We can show that the case cannot occur:
+
+* Let n be the cached entries plus the reads in flight that will join the
+  cache. A read is issued in every cycle in which n is below four and the
+  RAM holds an entry that is neither cached nor being read, and it joins the
+  cache two cycles later. A step removes at most one entry.
+* Entries first reach the RAM when a push finds the cache full, with n at
+  four. From then on, while an entry is left to read, n falls by one at a
+  pop and rises by one whenever it is below four, so n never falls below
+  three. With at most two reads in flight, at least one entry is cached, and
+  with only one cached, both reads are in flight and the older one joins the
+  cache in the cycle that the pop takes the top.
+* When the last entry of the RAM has been read, n was at least three before
+  that read was issued, so the cache holds two entries, or one with the
+  older read returning, and the reads then join the cache before pops can
+  empty it.
+* A read is dropped only when it returns into a full cache or after a push
+  into the full cache moved its place. Either way the cache held four
+  entries at most two cycles before, so it still holds two or more, and the
+  reads issued meanwhile bring n back to three.
+
+``make prove-ccl-walk-stack`` proves this with SymbiYosys (PDR, unbounded)
+on ``csw_ccl_walk_stack`` at 16 entries of one-bit labels, with one free
+operation a cycle, pops and marks only on a stack that holds an entry, no
+push into a full stack, and no wait for the top: the depth matches a
+reference stack, the cache is never empty while the stack is not, and the
+top entry equals the reference stack's top. Its cover task reaches a refill
+in the cycle of a pop of the last cached entry and a read dropped because a
+push moved its place. The walk meets the proof's assumptions by
+construction: a push needs a ``b`` that is not its class's last run while a
+pop or a mark needs one that is, a pop or a mark needs ``top_valid``, and the
+stack is cleared only outside the row walk. The one exception is the bound
+on pushes, which the stack depth covers and ``stack_bounds`` asserts. The
+same proof, run on the stack with the former wait as an assumption, showed
+that the wait was never taken, so taking it out changes no behaviour. The
+walk checker's ``stack_top_cached`` asserts the property in every test.
+
 Row boundary and rate
 ---------------------
 
@@ -277,15 +323,35 @@ Verification
 
 The walk is tested with csw_ccl_labels and csw_ccl_stats in the three-unit
 testbench (``dv/units/ccl_uf``), against the reference model, with the
-tests ``ccl-uf-*``. We ran all 18 of them on the walk's RTL, and each passed.
+tests ``ccl-uf-*``. On commit ``27b4b47`` we ran all 32 of them, and each
+passed.
 Outside the committed tests we also ran ``ccl-uf-random``, ``ccl-uf-random-pool16``,
 ``ccl-uf-read-error``, ``ccl-uf-c2-pool8``, ``ccl-uf-stall`` and
 ``ccl-uf-reset`` on 15 seeds besides their own, a job of nested arches 249
 classes deep at ``MAX_WIDTH`` 1,024 on two seeds, and ``ccl-uf-smoke``
 built by Verilator, with no error. The random masks of the union-find
 testbench reach a stack depth of 2 only. The stack RAM is exercised by the
-directed rings of ``ccl-uf-directed`` (depth 11) and by the top-level test
-``ccl-masks``, which passes a depth of 16.
+directed rings of ``ccl-uf-directed`` (depth 11), by ``ccl-uf-deep`` and
+``ccl-uf-stack-refill``, and by the top-level test ``ccl-masks``, which
+passes a depth of 16.
+
+Four tests are written for one case each, and each fails when the walk or
+label checker did not count its cover point:
+
+=============================  ===============================================================
+Test                           Content
+=============================  ===============================================================
+``ccl-uf-label-wait-pool8``,   two rows of single pixels that free and take labels in the order
+``-pool16``, ``-full``         that empties the head of the label FIFO while a freed label is
+                               still on its way (see csw_ccl_labels), so a fresh step waits; the
+                               same row one take longer overflows at that take
+``ccl-uf-stack-refill``        towers of arches 5 to 12 deep with seven kinds of rows below,
+                               and a nest whose walk pops, pushes twice (the second into a full
+                               cache) and pops again while a stack read is in flight
+``ccl-uf-hold-full``           rows of joined pairs, combs and checkerboards whose row-end work
+                               outlasts the first run buffer reads, with the row bound checked
+=============================  ===============================================================
+
 The bound checker (``dv/ccl/checkers/csw_ccl_walk_checker.sv``)
 keeps a shadow set of the open classes of the previous row and asserts the
 following:
@@ -295,7 +361,8 @@ following:
   at the row end.
 * The class register holds the current ``b``'s class at every step.
 * The stack is empty at every row end, is never popped empty or pushed full,
-  takes at most one operation a step, and has its top in flops at every step.
+  takes at most one operation a step, and holds its top entry in flops
+  whenever it is not empty (``stack_top_cached``).
 * ``cmd_*`` is stable while held, ``row_end_valid`` and ``rebuild_valid``
   are held until taken, every ready and valid output is low while ``rst_n``
   is low, and the label requests are quiet after a reset cycle.
@@ -312,35 +379,42 @@ following:
   and no run buffer bank is written and read in one cycle.
 
 The checker also holds cover points for the cases that the tests must
-reach. Poppy does not report cover properties, so we counted the same
-conditions with a scratch bind over the 76 CCL tests (union-find, labels and
-top level) on the RTL of these notes.
+reach. The simulator does not report cover properties, so the checker counts
+each one and prints the counts as ``CSW_COVER`` lines at the end of every
+run. The table gives the tests that reached each one in the run of every
+CCL test (union-find, labels and top level) on commit ``27b4b47``.
 
-==========================  ===================================================  ===============================
-Cover point                 Condition                                            Reached by
-==========================  ===================================================  ===============================
-``stack_beyond_cache``      more than four stack entries, so the RAM holds some  ``ccl-uf-directed``,
-                                                                                 ``ccl-masks``
-``stack_depth_16``          16 entries or more                                   ``ccl-masks``
-``stack_pop_after_push``    a pop at the step after a push                       top-level tests
-``stack_top_in_flight``     the top entry still being read from the RAM          none
-``touched_flag_down``       a touched class ends and marks the entry below       top-level tests
-``chain_of_two_losers``     a ``COMMIT`` after two or more ``GATHER`` commands   top-level tests
-``label_reused_in_row``     a label freed and taken again in one row             ``ccl-uf-c2-*``,
-                                                                                 ``ccl-uf-random-full``,
-                                                                                 ``ccl-label-overflow``
-``alloc_waits_for_label``   a fresh step waits for a freed label on its way      none
-``label_overflow``          an allocation with every label live                  ``ccl-uf-c2-*``,
-                                                                                 ``ccl-label-overflow``
-``rebuild_taken``           a rebuild after a stopped job                        ``ccl-uf-c2-*``,
-                                                                                 ``ccl-read-error``
-==========================  ===================================================  ===============================
+===========================  ===================================================  ===============================
+Cover point                  Condition                                            Reached by
+===========================  ===================================================  ===============================
+``stack_beyond_cache``       more than four stack entries, so the RAM holds some  ``ccl-uf-directed``,
+                                                                                  ``ccl-uf-deep``,
+                                                                                  ``ccl-uf-stack-refill``,
+                                                                                  ``ccl-masks``
+``stack_depth_16``           16 entries or more                                   ``ccl-uf-deep``, ``ccl-masks``
+``stack_pop_after_push``     a pop at the step after a push                       top-level tests
+``stack_refill``             an entry read from the RAM joins the cache           as ``stack_beyond_cache``
+``stack_refill_at_pop``      it joins in the cycle that pops the last cached      as ``stack_beyond_cache``
+                             entry
+``stack_fetch_dropped``      a stack read is dropped                              ``ccl-uf-stack-refill``,
+                                                                                  ``ccl-uf-deep``
+``stack_fetch_moved``        it is dropped because a push moved its place         ``ccl-uf-stack-refill``,
+                                                                                  ``ccl-uf-deep``
+``hold_full``                the lookahead hold FIFO holds four runs              ``ccl-uf-hold-full`` and most
+                                                                                  other tests
+``touched_flag_down``        a touched class ends and marks the entry below       top-level tests
+``chain_of_two_losers``      a ``COMMIT`` after two or more ``GATHER`` commands   top-level tests
+``label_reused_in_row``      a label freed and taken again in one row             ``ccl-uf-c2-*``,
+                                                                                  ``ccl-uf-label-wait-*``,
+                                                                                  ``ccl-label-overflow``
+``alloc_waits_for_label``    a fresh step waits for a freed label on its way      ``ccl-uf-label-wait-*`` only
+``label_overflow``           an allocation with every label live                  ``ccl-uf-c2-*``,
+                                                                                  ``ccl-label-overflow``
+``rebuild_taken``            a rebuild after a stopped job                        ``ccl-uf-c2-*``,
+                                                                                  ``ccl-read-error``
+===========================  ===================================================  ===============================
 
 A step never pushes and pops in one cycle, which ``stack_one_operation``
-asserts, so the pop right after a push stands for that case. We found no
-sequence that empties the cache while entries remain in the RAM. Pops at
-one a cycle leave one cached entry, and a pop waits for nothing, so
-``top_ready`` was high at every step of every test. No test stalled a fresh
-step for a label either, because a label freed into an empty pool bypasses
-the RAM and is offered in the next cycle. The labels unit tests reach the
-label in transit at the pool's own ports (its ``free_label_in_transit``).
+asserts, so the pop right after a push stands for that case. The cover point
+of a stack top still being read from the RAM is gone with the wait it
+covered, and ``stack_top_cached`` asserts that the state never occurs.
