@@ -2,7 +2,7 @@
 module csw_ccl_labels_formal #(
     parameter LABELS = 8,
     parameter MAX_WIDTH = 8,
-    parameter CHECK = 15,  // 1 merge logs, 2 pool and ownership, 4 parents and replay
+    parameter CHECK = 63,  // 1 logs, 2 pool, 4 replay order, 8 roots, 16 own parents, 32 replay
     parameter ASSUME = 0  // groups proved in other tasks and assumed here
 ) (
     input wire clk,
@@ -220,9 +220,7 @@ module csw_ccl_labels_formal #(
   // log with the merge of this cycle appended
   reg [LABELS*EW-1:0] log_in;
   reg [CW-1:0] count_in;
-  reg [LABELS*LW-1:0] replayed;
   reg [LABELS-1:0] lost_in;
-  integer step;
 
   always @(*) begin
     log_in = cur_log_reg;
@@ -232,14 +230,6 @@ module csw_ccl_labels_formal #(
       log_in[cur_count_reg[LW-1:0]*EW+:EW] = {merge_loser, merge_winner};
       count_in = cur_count_reg + 1'b1;
       lost_in[merge_loser] = 1'b1;
-    end
-
-    // sequential replay of the log, last entry first
-    replayed = ref_parent_reg;
-    for (step = LABELS - 1; step >= 0; step = step - 1) begin
-      if (step < count_in) begin
-        replayed[log_in[step*EW+LW+:LW]*LW+:LW] = replayed[log_in[step*EW+:LW]*LW+:LW];
-      end
     end
   end
 
@@ -310,10 +300,28 @@ module csw_ccl_labels_formal #(
     end
   end
 
-  // A take makes its label its own parent, a row end replays the row's log.
+  // REFERENCE REPLAY
+  // A take makes its label its own parent. After a row end the reference applies the
+  // row's log from its last entry down, one entry a cycle, parent[loser] := parent[winner].
+  // It is done before the unit ends the row, because the unit reads one entry a cycle too.
+  reg [CW-1:0] model_left_reg;  // entries still to apply
+  wire [LW-1:0] model_index = model_left_reg[LW-1:0] - 1'b1;
+  wire [LW-1:0] model_loser = prev_log_reg[model_index*EW+LW+:LW];
+  wire [LW-1:0] model_winner = prev_log_reg[model_index*EW+:LW];
+
   always @(posedge clk) begin
-    if (row_end_take) begin
-      ref_parent_reg <= replayed;
+    if (!rst_n || rebuild_take) begin
+      model_left_reg <= {CW{1'b0}};
+    end else if (row_end_take) begin
+      model_left_reg <= count_in;
+    end else if (model_left_reg != {CW{1'b0}}) begin
+      model_left_reg <= model_left_reg - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (model_left_reg != {CW{1'b0}}) begin
+      ref_parent_reg[model_loser*LW+:LW] <= ref_parent_reg[model_winner*LW+:LW];
     end
     if (take) begin
       ref_parent_reg[alloc_label*LW+:LW] <= alloc_label;
@@ -648,23 +656,20 @@ module csw_ccl_labels_formal #(
 
   wire replay_shape_ok = row_end_busy ?
       (replay_parity == !parity_reg && replay_left <= prev_count_reg &&
+       model_left_reg == replay_left &&
        replay_index == replay_left[LW-1:0] - 1'b1 &&
        (!replay_log1 || (position_log1 < prev_count_reg &&
          replay_bank_read == prev_entry(position_log1))) &&
        (!replay_log2 || (position_log2 < prev_count_reg &&
          replay_bank_data == prev_entry(position_log2))) &&
        (!stage1 || (position_stage1 < prev_count_reg &&
-         {loser1, winner1} == prev_entry(position_stage1) &&
-         parent_read_reg == read_of(position_stage1))) &&
+         {loser1, winner1} == prev_entry(position_stage1))) &&
        (!stage2 || (position_stage2 < prev_count_reg &&
-         {loser2, winner2} == prev_entry(position_stage2) &&
-         parent_data_reg == read_of(position_stage2))) &&
+         {loser2, winner2} == prev_entry(position_stage2))) &&
        (!written1 || (position_written1 < prev_count_reg &&
-         written1_loser == prev_entry(position_written1)[EW-1:LW] &&
-         written1_root == ref_of(written1_loser))) &&
+         written1_loser == prev_entry(position_written1)[EW-1:LW])) &&
        (!written2 || position_written2 >= prev_count_reg ||
-         (written2_loser == prev_entry(position_written2)[EW-1:LW] &&
-          written2_root == ref_of(written2_loser))) &&
+         written2_loser == prev_entry(position_written2)[EW-1:LW]) &&
        (!(stage2 && written2) || position_written2 < prev_count_reg) &&
        contiguous({written1, stage2, stage1, replay_log2, replay_log1,
          replay_left != {CW{1'b0}}}) &&
@@ -673,8 +678,19 @@ module csw_ccl_labels_formal #(
        (!replay_log1 || replay_log2 || position_log1 + 1'b1 == prev_count_reg) &&
        (!replay_log2 || stage1 || position_log2 + 1'b1 == prev_count_reg) &&
        (!stage1 || stage2 || position_stage1 + 1'b1 == prev_count_reg) &&
-       (!stage2 || written1 || position_stage2 + 1'b1 == prev_count_reg)) :
-      (replay_left == {CW{1'b0}} && !replay_log1 && !replay_log2 && !stage1 && !stage2);
+       (!stage2 || written1 || position_stage2 + 1'b1 == prev_count_reg) &&
+       (!take_write || (!replay_log1 && !replay_log2 && !stage1 && !stage2 &&
+         replay_left == prev_count_reg))) :
+      (replay_left == {CW{1'b0}} && model_left_reg == {CW{1'b0}} && !replay_log1 &&
+       !replay_log2 && !stage1 && !stage2);
+
+  // Parents read and written in flight.
+  wire replay_values_ok = !row_end_busy ||
+      ((!stage1 || parent_read_reg == read_of(position_stage1)) &&
+       (!stage2 || parent_data_reg == read_of(position_stage2)) &&
+       (!written1 || written1_root == ref_of(written1_loser)) &&
+       (!written2 || position_written2 >= prev_count_reg ||
+         written2_root == ref_of(written2_loser)));
 
   // PARENT TABLE
   // A label that has not lost is its own parent once its take has written it. A loser of
@@ -700,24 +716,32 @@ module csw_ccl_labels_formal #(
           parents_ok = 1'b0;
         end
       end
-      if (lost_prev_reg[parent_label]) begin
-        if (lost_prev_reg[ref_parent_reg[parent_label*LW+:LW]] ||
-            ref_parent_reg[ref_parent_reg[parent_label*LW+:LW]*LW+:LW] !=
-            ref_parent_reg[parent_label*LW+:LW]) begin
-          roots_ok = 1'b0;
-        end
-      end
     end
     for (parent_entry = 0; parent_entry < LABELS; parent_entry = parent_entry + 1) begin
       if (parent_entry < prev_count_reg) begin
-        if (ref_of(prev_log_reg[parent_entry*EW+LW+:LW]) != ref_of(prev_log_reg[parent_entry*EW+:LW])) begin
+        // an applied loser has its winner's parent, which is a root, and one still to
+        // apply is its own parent
+        if (parent_entry >= model_left_reg) begin
+          if (ref_of(prev_log_reg[parent_entry*EW+LW+:LW]) !=
+              ref_of(prev_log_reg[parent_entry*EW+:LW]) ||
+              lost_prev_reg[ref_of(prev_log_reg[parent_entry*EW+LW+:LW])] ||
+              ref_of(ref_of(prev_log_reg[parent_entry*EW+LW+:LW])) !=
+              ref_of(prev_log_reg[parent_entry*EW+LW+:LW])) begin
+            roots_ok = 1'b0;
+          end
+        end else if (ref_of(prev_log_reg[parent_entry*EW+LW+:LW]) !=
+                     prev_log_reg[parent_entry*EW+LW+:LW]) begin
           roots_ok = 1'b0;
         end
-        if (!lost_prev_reg[prev_log_reg[parent_entry*EW+:LW]] &&
-            (ref_of(prev_log_reg[parent_entry*EW+:LW]) != prev_log_reg[parent_entry*EW+:LW] ||
-             parent_flat[prev_log_reg[parent_entry*EW+:LW]*LW+:LW] !=
-             prev_log_reg[parent_entry*EW+:LW])) begin
-          replayed_ok = 1'b0;
+        // a winner that did not lose in its row stays its own parent
+        if (!lost_prev_reg[prev_log_reg[parent_entry*EW+:LW]]) begin
+          if (ref_of(prev_log_reg[parent_entry*EW+:LW]) != prev_log_reg[parent_entry*EW+:LW]) begin
+            roots_ok = 1'b0;
+          end
+          if (parent_flat[prev_log_reg[parent_entry*EW+:LW]*LW+:LW] !=
+              prev_log_reg[parent_entry*EW+:LW]) begin
+            replayed_ok = 1'b0;
+          end
         end
         stored_parent = parent_flat[prev_log_reg[parent_entry*EW+LW+:LW]*LW+:LW];
         if (parent_entry >= position_landed) begin
@@ -733,8 +757,7 @@ module csw_ccl_labels_formal #(
 
   // A take write lands in the first cycle of a row end at the latest, ahead of the replay.
   wire take_write_ok = !take_write || (live_reg[take_label] && taken_cur_reg[take_label] &&
-      !lost_prev_reg[take_label] && !lost_cur_reg[take_label] && !replay_log1 &&
-      !replay_log2 && !stage1 && !stage2 && (!row_end_busy || replay_left == prev_count_reg));
+      !lost_prev_reg[take_label] && !lost_cur_reg[take_label]);
 
   wire lookups_ok = (!look1_reg || parent_read_reg == look1_expect_reg) &&
       (!look2_reg || parent_data_reg == look2_expect_reg) &&
@@ -805,23 +828,43 @@ module csw_ccl_labels_formal #(
           (!filling || fill_ok) && pool_shape_ok && release_shape_ok));
     end
 
-    if (CHECK & 4) begin : g_parents
+    if (CHECK & 4) begin : g_replay
+      // The replay pipeline holds the log entries next in line, in order.
+      assert_replay_shape : assert property (@(posedge clk) !checking || replay_shape_ok)
+          `CSW_FORMAL_FAIL;
+    end else if (ASSUME & 4) begin : g_replay_assumed
+      assume_replay : assume property (@(posedge clk) !checking || replay_shape_ok);
+    end
+
+    if (CHECK & 8) begin : g_roots
+      // In the reference a label that has not lost is its own parent, and a loser of the
+      // replayed row points at a root with the parent of its winner.
+      assert_roots : assert property (@(posedge clk) !checking || roots_ok) `CSW_FORMAL_FAIL;
+      assert_take_write : assert property (@(posedge clk) !checking || take_write_ok)
+          `CSW_FORMAL_FAIL;
+    end else if (ASSUME & 8) begin : g_roots_assumed
+      assume_roots : assume property (@(posedge clk) !checking || (roots_ok && take_write_ok));
+    end
+
+    if (CHECK & 16) begin : g_own
       // A label is its own parent before any read can reach it, and no read of the parent
       // table comes in the cycle its take writes it.
       assert_own_parent : assert property (@(posedge clk) !checking || parents_ok)
           `CSW_FORMAL_FAIL;
       assert_no_early_read : assert property (@(posedge clk) !checking || !take_write ||
           !parent_read || parent_read_label != take_label) `CSW_FORMAL_FAIL;
-      assert_take_write : assert property (@(posedge clk) !checking || take_write_ok)
-          `CSW_FORMAL_FAIL;
+    end else if (ASSUME & 16) begin : g_own_assumed
+      assume_own : assume property (@(posedge clk) !checking || parents_ok);
+    end
+
+    if (CHECK & 32) begin : g_parents
       // Each replay write carries the loser's parent of the sequential replay, and once the
       // row end is over every loser holds it.
       assert_replay_write : assert property (@(posedge clk) !checking || !stage2 ||
           replay_root == ref_of(loser2)) `CSW_FORMAL_FAIL;
       assert_replayed : assert property (@(posedge clk) !checking || replayed_ok)
           `CSW_FORMAL_FAIL;
-      assert_roots : assert property (@(posedge clk) !checking || roots_ok) `CSW_FORMAL_FAIL;
-      assert_replay_shape : assert property (@(posedge clk) !checking || replay_shape_ok)
+      assert_replay_values : assert property (@(posedge clk) !checking || replay_values_ok)
           `CSW_FORMAL_FAIL;
       // A lookup returns the reference parent two cycles later.
       assert_lookups : assert property (@(posedge clk) !checking || lookups_ok)

@@ -8,6 +8,9 @@ FORMAL_RUNS_JOINT := csw_joint.sums csw_joint.reach
 FORMAL_RUNS_FETCH := csw_fetch.walk csw_fetch.issue csw_fetch.groups csw_fetch.strict csw_fetch.reach
 FORMAL_RUNS := $(FORMAL_RUNS_PRIVATE) $(FORMAL_RUNS_CONFLICT) $(FORMAL_RUNS_BINS)
 FORMAL_RUNS += $(FORMAL_RUNS_JOINT) $(FORMAL_RUNS_FETCH)
+FORMAL_RUNS_CCL_LABELS := csw_ccl_labels.logs csw_ccl_labels.pool csw_ccl_labels.replay \
+  csw_ccl_labels.parents csw_ccl_labels.reach
+FORMAL_RUNS += $(FORMAL_RUNS_CCL_LABELS)
 # Outside the target: runs that did not finish within their time-out.
 FORMAL_EXTRA_RUNS := csw_conflict.ledger csw_conflict.queues
 # Also outside: the joint run deep enough for a clamp, which does not finish.
@@ -94,6 +97,9 @@ FORMAL_SIM_JOINT := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ram
   rtl/csw_bins.v formal/csw_formal_hold.sv formal/csw_joint_formal.sv formal/csw_joint_sim_tb.sv
 FORMAL_SIM_TESTS := formal-sim-private formal-sim-conflict formal-sim-bins
 FORMAL_SIM_TESTS += formal-sim-joint formal-sim-fetch
+FORMAL_SIM_CCL_LABELS := rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v rtl/csw_ccl_labels_pool.v \
+  rtl/csw_ccl_labels.v formal/csw_ccl_labels_formal.sv formal/csw_ccl_labels_sim_tb.sv
+FORMAL_SIM_TESTS += formal-sim-ccl-labels
 
 TESTS += $(FORMAL_SIM_TESTS)
 
@@ -122,3 +128,6 @@ test-formal-sim-fetch:
 
 test-formal-sim-joint:
 	@dv/scripts/run_sim.sh formal-sim-joint $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_JOINT)
+
+test-formal-sim-ccl-labels:
+	@dv/scripts/run_sim.sh formal-sim-ccl-labels $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_CCL_LABELS)
