@@ -8,8 +8,8 @@ FORMAL_RUNS_JOINT := csw_joint.sums csw_joint.reach
 FORMAL_RUNS_FETCH := csw_fetch.walk csw_fetch.issue csw_fetch.groups csw_fetch.strict csw_fetch.reach
 FORMAL_RUNS := $(FORMAL_RUNS_PRIVATE) $(FORMAL_RUNS_CONFLICT) $(FORMAL_RUNS_BINS)
 FORMAL_RUNS += $(FORMAL_RUNS_JOINT) $(FORMAL_RUNS_FETCH)
-FORMAL_RUNS_CCL_LABELS := csw_ccl_labels.logs csw_ccl_labels.pool csw_ccl_labels.replay \
-  csw_ccl_labels.parents csw_ccl_labels.reach
+FORMAL_RUNS_CCL_LABELS := csw_ccl_labels.logs csw_ccl_labels.pool csw_ccl_labels.replay csw_ccl_labels.roots \
+  csw_ccl_labels.own csw_ccl_labels.parents csw_ccl_labels.reach
 FORMAL_RUNS += $(FORMAL_RUNS_CCL_LABELS)
 # Outside the target: runs that did not finish within their time-out.
 FORMAL_EXTRA_RUNS := csw_conflict.ledger csw_conflict.queues
