@@ -819,3 +819,223 @@ drain. The fetch test took 5,317 markers, 713 of them with a read error, and
 dropped 2,237 beats by walk and 48 by count. Before the fix above it counted
 61 failures of the strict rule. The planted fetch bug made it fail within the
 first 10,000 cycles.
+
+Coswig-CCL label unit
+---------------------
+
+Harness
+~~~~~~~
+
+The harness (``formal/csw_ccl_labels_formal.sv``) instantiates
+csw_ccl_labels with its pool at ``LABELS`` 8 and ``MAX_WIDTH`` 8. At this
+size every array of the unit is a flop array of ``csw_ram_1r1w``, and the
+harness reads the parent table, the label RAM, the prefetch queue and both
+merge log banks by hierarchical name. Every input that the walk drives is
+free under the rules below, and reset may return in any cycle after the
+first. The last-run index ports are free and nothing is checked on them.
+
+The harness keeps a shadow of what the walk knows, moved only by requests at
+the ports and by the release pushes of the unit:
+
+=====================  ==========================================================
+Shadow                 Content
+=====================  ==========================================================
+``live_reg``           labels taken and neither freed by the walk nor handed to the
+                       release at a row end
+``releasing_reg``      losers of the row before the last row end, not yet pushed
+                       back into the pool
+``lost_cur_reg``       losers logged in the row being walked
+``lost_prev_reg``      losers logged in the row before, which the last row end
+                       replayed
+``taken_cur_reg``      labels taken in the row being walked
+``cur_log_reg``        merge log of the row being walked, in order
+``prev_log_reg``       merge log replayed at the last row end
+``release_log_reg``    losers being released at the last row end
+``ref_parent_reg``     reference parent table
+``parity_reg``         parity of the row being walked
+=====================  ==========================================================
+
+The reference parent table is the sequential replay of the merge logs. A take
+sets the parent of its label to the label. From the cycle after a row end is
+taken, the reference applies the row's log from its last entry down, one
+entry a cycle, each as ``parent[loser] := parent[winner]``. The unit reads
+its log at the same rate, so the reference is done before the unit's row
+end, and every check of a written parent compares with the finished
+sequential result of that loser.
+
+Properties
+~~~~~~~~~~
+
+==========================  ===================================================  =======
+Property                    Meaning                                              Task
+==========================  ===================================================  =======
+``assert_logs``             both merge log banks hold the shadow logs of this    logs
+                            row and the row before, and during a row end the
+                            bank being released still holds its losers
+``assert_losers``           each loser of either log is live and logged once,    logs
+                            a winner is live and has not lost in the row before
+                            or in an earlier entry of its row, and the losers
+                            still to release are distinct
+``assert_fill_quiet``       during a fill no label is live, releasing or         logs
+                            logged
+``assert_take_free``        no label is taken while live or releasing            pool
+``assert_owned_once``       outside a fill every label is exactly once live,     pool
+                            releasing or in the pool (head, prefetch queue,
+                            reads in flight and the stored part of the RAM)
+``assert_fill_order``       during a fill the pool holds the labels pushed so    pool
+                            far, each once
+``assert_full_after_fill``  in the cycle after a fill, after reset or a          pool
+                            rebuild, the pool holds every label once
+``assert_full_at_rest``     with the tables ready and no label live or           pool
+                            releasing (between jobs), the pool holds every
+                            label once
+``assert_pool_shape``       pointers agree with the counts, stale prefetch       pool
+                            entries exist only in the first cycles of a fill,
+                            reads in flight never overbook the prefetch queue,
+                            and the live count and ``alloc_exhausted`` agree
+                            with the shadow
+``assert_release``          the release reads its bank back to back, and the     pool
+                            losers still to push are exactly the releasing
+                            ones
+``assert_release_pending``  every pushed loser is releasing                      pool
+``assert_replay_shape``     the replay reads its log from the last entry down,   replay
+                            each pipeline stage holds the entry next in line,
+                            the reference runs at the same pace, and a take
+                            write lands before the first replay read
+``assert_roots``            in the reference a label that has not lost is its    roots
+                            own parent, and an applied loser has its winner's
+                            parent, which is a root
+``assert_take_write``       a pending take write is for a live label taken in    roots
+                            this row that has not lost
+``assert_own_parent``       a live label that has not lost in the replayed row   own
+                            is its own parent in the parent table from the
+                            cycle after its take
+``assert_no_early_read``    no parent read, by the walk or the replay, names a   own
+                            label in the cycle its take write lands
+``assert_replay_write``     every replay write carries the reference parent of   parents
+                            its loser, the check of C1 in the design review
+``assert_replayed``         a loser of the replayed row holds its reference      parents
+                            parent once its write has landed and itself before,
+                            so every loser holds it when the row end is over
+``assert_replay_values``    the parent read of each entry in flight returned     parents
+                            what the table held at the read, and the forwarding
+                            registers hold the reference parents of their losers
+``assert_lookups``          a lookup returns the reference parent of its label   parents
+                            two cycles later
+==========================  ===================================================  =======
+
+Together, ``assert_take_free`` and ``assert_owned_once`` mean that a label is
+never handed out while live and never lost or duplicated while it travels
+through the release and the pool. ``assert_own_parent`` and
+``assert_no_early_read`` mean that a label taken by a fresh run is its own
+parent before any read can reach it. ``assert_replayed`` gives the replay
+result of C1 for every row end.
+
+Each task proves its group with the groups before it assumed, in the order
+logs, pool and replay, roots, own, parents. The order has no cycle, so the
+six tasks together prove every property. The pool task assumes the logs
+group, the replay task the logs group, the roots task logs, pool and replay,
+and so on down the list.
+
+Input rules
+~~~~~~~~~~~
+
+These are the rules of the walk, stated on the shadow:
+
+* ``alloc_take``, ``free_valid``, ``merge_valid`` and ``parent_rd_en`` come
+  only while ``tables_ready`` is high and never with ``rebuild_valid``.
+* A take comes only with ``alloc_valid`` high and ``alloc_exhausted`` low.
+* A free names a live label that has not lost in this row or the row before
+  and has not won a union in this row (a completed root).
+* A union names two different live labels, neither of which has lost in this
+  row or the row before, and neither of which is freed in the same cycle. Its
+  parity is that of the row being walked.
+* A lookup names a live label taken before this row.
+* A row end never comes with a rebuild. It carries the parity of the row
+  being walked, unless both logs are empty, and the parity of the next row is
+  the other one.
+
+Results
+~~~~~~~
+
+=======  ===============  ===============  ============  ===================
+Task     Engine           Depth            Run time      Result
+=======  ===============  ===============  ============  ===================
+logs     smtbmc bitwuzla  k-induction, 2   about 50 s    pass (unbounded)
+pool     smtbmc bitwuzla  k-induction, 2   about 90 s    pass (unbounded)
+replay   smtbmc bitwuzla  k-induction, 2   about 25 s    pass (unbounded)
+roots    smtbmc bitwuzla  k-induction, 2   about 80 s    pass (unbounded)
+own      smtbmc bitwuzla  k-induction, 2   about 35 s    pass (unbounded)
+parents  smtbmc bitwuzla  k-induction, 2   about 65 s    pass (unbounded)
+reach    smtbmc yices     24               about 25 s    all seven reached
+=======  ===============  ===============  ============  ===================
+
+The run times were measured with ``make formal-csw_ccl_labels.TASK`` on
+commit ``223348d``, two to four tasks at once on eight cores with a load
+average of about 50 from other jobs. Every property holds for every
+reachable state at these sizes, so no depth limits them.
+
+We first proved all groups in one task, with the reference applying a whole
+log in the row end cycle. That task passed in 578 s, too close to the
+time-out, and the parent group alone had not finished after six minutes.
+Applying the reference one entry a cycle and splitting the groups brought
+every task under two minutes.
+
+In a copy of the unit with the forwarding of the entry one ahead removed,
+the parents task no longer passed (its induction step fails on
+``assert_replay_write``), and the simulation below failed on the same
+property. In a copy of the pool whose head takes stale prefetch entries after
+a rebuild, the pool task no longer passed (``assert_fill_order`` and
+``assert_pool_shape``). Neither copy is in the repository.
+
+Reached states
+~~~~~~~~~~~~~~
+
+==============================  ================================================  ====
+Cover                           State                                             Step
+==============================  ================================================  ====
+``cover_rebuild_live``          a rebuild taken while labels are live             11
+``cover_chain_row_end``         a row end whose log holds two or more entries     14
+                                whose winner loses later in the row
+``cover_exhausted``             every label live                                  18
+``cover_refill_after_rebuild``  the fill after a rebuild ends with every label    19
+                                in the pool
+``cover_forward1``              a replay write that takes its parent from the     19
+                                entry one ahead (C1)
+``cover_forward2``              a replay write that takes its parent from the     21
+                                entry two ahead
+``cover_release_to_rest``       losers released, and every label back in the      22
+                                pool with none live
+==============================  ================================================  ====
+
+What is left out
+~~~~~~~~~~~~~~~~
+
+* Only ``LABELS`` 8 is proved. The shipped build maps the arrays onto
+  register-file macros, whose models are not in the proof.
+* The walk is not in the harness. Its rules above are assumed, and a walk
+  that breaks one (a lookup of a label taken in the same row, or a request
+  in the cycle of a rebuild) is outside the proof.
+* The last-run index table and the order in which the pool hands out labels
+  are not checked. The pool is checked as a set, each label once.
+* Timing is not proved: the length of a fill or a row end, and the cycles
+  before a freed label is offered again.
+* Properties are not checked in reset cycles. A reset may come in any cycle,
+  and the properties hold from the cycle after it.
+
+Simulation
+~~~~~~~~~~
+
+``formal/csw_ccl_labels_sim_tb.sv`` (``make test-formal-sim-ccl-labels``,
+part of ``make test`` and ``make formal-sim``) runs the harness for 200,000
+cycles on random legal requests, chosen from the harness's own shadow so
+that they keep the rules above. Rates change every 2,000 cycles, drains free
+every root and end rows until the pool is at rest, and a reset comes half
+way. Besides the properties of the proof it runs their concurrent forms
+(``sva_*``) written as implications over cycles. It requires 5,000 row ends,
+200 of them with a chain, 200 writes forwarded from one entry ahead and 100
+from two ahead, 50 rebuilds with live labels, 200 rests and 100 cycles with
+every label live. On seed 21 (commit ``223348d``) it saw 27,191 row ends,
+1,328 with a chain, 4,060 and 984 forwarded writes, 13,621 released losers,
+20,237 lookups, 895 rebuilds (668 with live labels), 16,505 rests and
+19,907 cycles with every label live, with no property failing.

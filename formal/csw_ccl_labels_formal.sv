@@ -9,25 +9,25 @@ module csw_ccl_labels_formal #(
     input wire rst_n,
 
     // FREE INPUTS
-    input wire                               alloc_take,
-    input wire                               free_valid,
-    input wire [         $clog2(LABELS)-1:0] free_label,
-    input wire                               parent_rd_en,
-    input wire [         $clog2(LABELS)-1:0] parent_rd_label,
-    input wire                               lastrun_rd_en,
-    input wire                               lastrun_rd_parity,
-    input wire [         $clog2(LABELS)-1:0] lastrun_rd_label,
-    input wire                               lastrun_wr_en,
-    input wire                               lastrun_wr_parity,
-    input wire [         $clog2(LABELS)-1:0] lastrun_wr_label,
+    input wire                             alloc_take,
+    input wire                             free_valid,
+    input wire [       $clog2(LABELS)-1:0] free_label,
+    input wire                             parent_rd_en,
+    input wire [       $clog2(LABELS)-1:0] parent_rd_label,
+    input wire                             lastrun_rd_en,
+    input wire                             lastrun_rd_parity,
+    input wire [       $clog2(LABELS)-1:0] lastrun_rd_label,
+    input wire                             lastrun_wr_en,
+    input wire                             lastrun_wr_parity,
+    input wire [       $clog2(LABELS)-1:0] lastrun_wr_label,
     input wire [$clog2(MAX_WIDTH / 2)-1:0] lastrun_wr_index,
-    input wire                               merge_valid,
-    input wire                               merge_parity,
-    input wire [         $clog2(LABELS)-1:0] merge_loser,
-    input wire [         $clog2(LABELS)-1:0] merge_winner,
-    input wire                               row_end_valid,
-    input wire                               row_end_parity,
-    input wire                               rebuild_valid
+    input wire                             merge_valid,
+    input wire                             merge_parity,
+    input wire [       $clog2(LABELS)-1:0] merge_loser,
+    input wire [       $clog2(LABELS)-1:0] merge_winner,
+    input wire                             row_end_valid,
+    input wire                             row_end_parity,
+    input wire                             rebuild_valid
 );
 
   localparam LW = $clog2(LABELS);  // label width
@@ -45,21 +45,21 @@ module csw_ccl_labels_formal #(
   integer failures = 0;
 
 `ifdef FORMAL
-`define CSW_FORMAL_FAIL
+  `define CSW_FORMAL_FAIL
 `else
-`define CSW_FORMAL_FAIL else begin failures = failures + 1; $error("%m failed"); end
+  `define CSW_FORMAL_FAIL else begin failures = failures + 1; $error("%m failed"); end
 `endif
 
   // UNIT UNDER PROOF
-  wire                          alloc_valid;
-  wire [                LW-1:0] alloc_label;
-  wire                          alloc_exhausted;
-  wire [                LW-1:0] parent_rd_root;
+  wire                           alloc_valid;
+  wire [                 LW-1:0] alloc_label;
+  wire                           alloc_exhausted;
+  wire [                 LW-1:0] parent_rd_root;
   wire [$clog2(MAX_WIDTH/2)-1:0] lastrun_rd_index;
-  wire                          row_end_ready;
-  wire                          rebuild_ready;
-  wire                          tables_ready;
-  wire                          init_done;
+  wire                           row_end_ready;
+  wire                           rebuild_ready;
+  wire                           tables_ready;
+  wire                           init_done;
 
   csw_ccl_labels #(
       .MAX_WIDTH(MAX_WIDTH),
@@ -183,9 +183,9 @@ module csw_ccl_labels_formal #(
   generate
     for (slot = 0; slot < LABELS; slot = slot + 1) begin : g_flat
       assign parent_flat[slot*LW+:LW] = dut.u_parent.g_flops.storage[slot];
-      assign store_flat[slot*LW+:LW] = dut.u_pool.u_store.g_flops.storage[slot];
-      assign log0_flat[slot*EW+:EW] = dut.g_log[0].u_log.g_flops.storage[slot];
-      assign log1_flat[slot*EW+:EW] = dut.g_log[1].u_log.g_flops.storage[slot];
+      assign store_flat[slot*LW+:LW]  = dut.u_pool.u_store.g_flops.storage[slot];
+      assign log0_flat[slot*EW+:EW]   = dut.g_log[0].u_log.g_flops.storage[slot];
+      assign log1_flat[slot*EW+:EW]   = dut.g_log[1].u_log.g_flops.storage[slot];
     end
     for (slot = 0; slot < PREFETCH_DEPTH; slot = slot + 1) begin : g_prefetch_flat
       assign prefetch_flat[slot*LW+:LW] = dut.u_pool.u_prefetch.storage[slot];
@@ -201,8 +201,8 @@ module csw_ccl_labels_formal #(
   // releasing_reg: losers of the row before the last row end, not yet back in the pool.
   // lost_cur_reg and lost_prev_reg: losers logged in this row and in the row before.
   // taken_cur_reg: labels taken in this row, which the walk does not look up.
-  // The current row's log (cur_log) is the reference of the replay, and the two logs
-  // before it name the losers being replayed (prev_log) and released (release_log).
+  // cur_log_reg: the log of this row, which the next row end replays. prev_log_reg and
+  // release_log_reg: the log replayed at the last row end and the losers it releases.
   reg [LABELS-1:0] live_reg;
   reg [LABELS-1:0] releasing_reg;
   reg [LABELS-1:0] lost_cur_reg;
@@ -223,9 +223,9 @@ module csw_ccl_labels_formal #(
   reg [LABELS-1:0] lost_in;
 
   always @(*) begin
-    log_in = cur_log_reg;
+    log_in   = cur_log_reg;
     count_in = cur_count_reg;
-    lost_in = lost_cur_reg;
+    lost_in  = lost_cur_reg;
     if (merge_valid) begin
       log_in[cur_count_reg[LW-1:0]*EW+:EW] = {merge_loser, merge_winner};
       count_in = cur_count_reg + 1'b1;
@@ -304,7 +304,7 @@ module csw_ccl_labels_formal #(
   // A take makes its label its own parent. After a row end the reference applies the
   // row's log from its last entry down, one entry a cycle, parent[loser] := parent[winner].
   // It is done before the unit ends the row, because the unit reads one entry a cycle too.
-  reg [CW-1:0] model_left_reg;  // entries still to apply
+  reg  [CW-1:0] model_left_reg;  // entries still to apply
   wire [LW-1:0] model_index = model_left_reg[LW-1:0] - 1'b1;
   wire [LW-1:0] model_loser = prev_log_reg[model_index*EW+LW+:LW];
   wire [LW-1:0] model_winner = prev_log_reg[model_index*EW+:LW];
@@ -386,7 +386,8 @@ module csw_ccl_labels_formal #(
       !(rebuild_valid && (alloc_take || free_valid || merge_valid || parent_rd_en)) &&
       (!row_end_valid || row_end_parity == parity_reg || (logs_empty && !merge_valid));
 
-  assume_inputs : assume property (@(posedge clk) !checking || inputs_legal) `CSW_FORMAL_FAIL;
+  assume_inputs :
+  assume property (@(posedge clk) !checking || inputs_legal) `CSW_FORMAL_FAIL;
 
   // HELPERS
   function automatic [CW-1:0] popcount;
@@ -571,15 +572,16 @@ module csw_ccl_labels_formal #(
         dut.fill_label_reg + prefetch_count <= PREFETCH_DEPTH)) &&
       (pool_discard || prefetch_count + pool_stage1 + pool_stage2 <= PREFETCH_DEPTH) &&
       (releasing_reg & live_reg) == {LABELS{1'b0}} &&
-      pool_live == popcount(live_reg | releasing_reg) &&
-      pool_exhausted == (pool_live == LABELS);
+      pool_live == popcount(
+      live_reg | releasing_reg
+  ) && pool_exhausted == (pool_live == LABELS);
 
   wire release_shape_ok = row_end_busy ?
       (release_left <= release_count_reg &&
        {2'b00, release_index} + {1'b0, release_left} == {1'b0, release_count_reg} &&
        release_first <= release_index &&
-       // reads run back to back from the first entry
-       !(release_left != {CW{1'b0}} && !release_log1 && release_log2) &&
+  // reads run back to back from the first entry
+  !(release_left != {CW{1'b0}} && !release_log1 && release_log2) &&
        (release_left == {CW{1'b0}} || release_log1 || release_index == {LW{1'b0}}) &&
        (!release_log1 || release_log2 || release_index == {{(LW - 1) {1'b0}}, 1'b1}) &&
        (!release_log1 || release_bank_read[EW-1:LW] == release_log_reg[release_entry1*LW+:LW]) &&
@@ -659,22 +661,24 @@ module csw_ccl_labels_formal #(
        model_left_reg == replay_left &&
        replay_index == replay_left[LW-1:0] - 1'b1 &&
        (!replay_log1 || (position_log1 < prev_count_reg &&
-         replay_bank_read == prev_entry(position_log1))) &&
-       (!replay_log2 || (position_log2 < prev_count_reg &&
-         replay_bank_data == prev_entry(position_log2))) &&
-       (!stage1 || (position_stage1 < prev_count_reg &&
-         {loser1, winner1} == prev_entry(position_stage1))) &&
-       (!stage2 || (position_stage2 < prev_count_reg &&
-         {loser2, winner2} == prev_entry(position_stage2))) &&
-       (!written1 || (position_written1 < prev_count_reg &&
-         written1_loser == prev_entry(position_written1)[EW-1:LW])) &&
-       (!written2 || position_written2 >= prev_count_reg ||
-         written2_loser == prev_entry(position_written2)[EW-1:LW]) &&
-       (!(stage2 && written2) || position_written2 < prev_count_reg) &&
-       contiguous({written1, stage2, stage1, replay_log2, replay_log1,
-         replay_left != {CW{1'b0}}}) &&
-       // and the oldest of them holds the first entry read, unless it has been written
-       (replay_left == {CW{1'b0}} || replay_log1 || replay_left == prev_count_reg) &&
+         replay_bank_read == prev_entry(
+      position_log1
+  ))) && (!replay_log2 || (position_log2 < prev_count_reg && replay_bank_data == prev_entry(
+      position_log2
+  ))) && (!stage1 || (position_stage1 < prev_count_reg && {loser1, winner1} == prev_entry(
+      position_stage1
+  ))) && (!stage2 || (position_stage2 < prev_count_reg && {loser2, winner2} == prev_entry(
+      position_stage2
+  ))) && (!written1 || (position_written1 < prev_count_reg && written1_loser == prev_entry(
+      position_written1
+  ) [EW-1:LW])) &&
+      (!written2 || position_written2 >= prev_count_reg || written2_loser == prev_entry(
+      position_written2
+  ) [EW-1:LW]) && (!(stage2 && written2) || position_written2 < prev_count_reg) && contiguous(
+      {written1, stage2, stage1, replay_log2, replay_log1, replay_left != {CW{1'b0}}}
+  ) &&
+  // and the oldest of them holds the first entry read, unless it has been written
+  (replay_left == {CW{1'b0}} || replay_log1 || replay_left == prev_count_reg) &&
        (!replay_log1 || replay_log2 || position_log1 + 1'b1 == prev_count_reg) &&
        (!replay_log2 || stage1 || position_log2 + 1'b1 == prev_count_reg) &&
        (!stage1 || stage2 || position_stage1 + 1'b1 == prev_count_reg) &&
@@ -685,12 +689,15 @@ module csw_ccl_labels_formal #(
        !replay_log2 && !stage1 && !stage2);
 
   // Parents read and written in flight.
-  wire replay_values_ok = !row_end_busy ||
-      ((!stage1 || parent_read_reg == read_of(position_stage1)) &&
-       (!stage2 || parent_data_reg == read_of(position_stage2)) &&
-       (!written1 || written1_root == ref_of(written1_loser)) &&
-       (!written2 || position_written2 >= prev_count_reg ||
-         written2_root == ref_of(written2_loser)));
+  wire replay_values_ok = !row_end_busy || ((!stage1 || parent_read_reg == read_of(
+      position_stage1
+  )) && (!stage2 || parent_data_reg == read_of(
+      position_stage2
+  )) && (!written1 || written1_root == ref_of(
+      written1_loser
+  )) && (!written2 || position_written2 >= prev_count_reg || written2_root == ref_of(
+      written2_loser
+  )));
 
   // PARENT TABLE
   // A label that has not lost is its own parent once its take has written it. A loser of
@@ -722,15 +729,22 @@ module csw_ccl_labels_formal #(
         // an applied loser has its winner's parent, which is a root, and one still to
         // apply is its own parent
         if (parent_entry >= model_left_reg) begin
-          if (ref_of(prev_log_reg[parent_entry*EW+LW+:LW]) !=
-              ref_of(prev_log_reg[parent_entry*EW+:LW]) ||
-              lost_prev_reg[ref_of(prev_log_reg[parent_entry*EW+LW+:LW])] ||
-              ref_of(ref_of(prev_log_reg[parent_entry*EW+LW+:LW])) !=
-              ref_of(prev_log_reg[parent_entry*EW+LW+:LW])) begin
+          if (ref_of(
+                  prev_log_reg[parent_entry*EW+LW+:LW]
+              ) != ref_of(
+                  prev_log_reg[parent_entry*EW+:LW]
+              ) || lost_prev_reg[ref_of(
+                  prev_log_reg[parent_entry*EW+LW+:LW]
+              )] || ref_of(
+                  ref_of(prev_log_reg[parent_entry*EW+LW+:LW])
+              ) != ref_of(
+                  prev_log_reg[parent_entry*EW+LW+:LW]
+              )) begin
             roots_ok = 1'b0;
           end
-        end else if (ref_of(prev_log_reg[parent_entry*EW+LW+:LW]) !=
-                     prev_log_reg[parent_entry*EW+LW+:LW]) begin
+        end else if (ref_of(
+                prev_log_reg[parent_entry*EW+LW+:LW]
+            ) != prev_log_reg[parent_entry*EW+LW+:LW]) begin
           roots_ok = 1'b0;
         end
         // a winner that did not lose in its row stays its own parent
@@ -755,7 +769,7 @@ module csw_ccl_labels_formal #(
     end
   end
 
-  // A take write lands in the first cycle of a row end at the latest, ahead of the replay.
+  // take write pending
   wire take_write_ok = !take_write || (live_reg[take_label] && taken_cur_reg[take_label] &&
       !lost_prev_reg[take_label] && !lost_cur_reg[take_label]);
 
@@ -787,16 +801,20 @@ module csw_ccl_labels_formal #(
   generate
     if (CHECK & 1) begin : g_logs
       // The banks hold the shadow logs, and each loser is live and logged once.
-      assert_logs : assert property (@(posedge clk) !checking || logs_match) `CSW_FORMAL_FAIL;
-      assert_losers : assert property (@(posedge clk) !checking || losers_match) `CSW_FORMAL_FAIL;
-      assert_fill_quiet : assert property (@(posedge clk) !checking || !filling ||
+      assert_logs :
+      assert property (@(posedge clk) !checking || logs_match) `CSW_FORMAL_FAIL;
+      assert_losers :
+      assert property (@(posedge clk) !checking || losers_match) `CSW_FORMAL_FAIL;
+      assert_fill_quiet :
+      assert property (@(posedge clk) !checking || !filling ||
           (live_reg == {LABELS{1'b0}} && releasing_reg == {LABELS{1'b0}} &&
            cur_count_reg == {CW{1'b0}} && prev_count_reg == {CW{1'b0}} && !take_write))
-          `CSW_FORMAL_FAIL;
-      assert_state : assert property (@(posedge clk) !checking || state != 2'd3)
-          `CSW_FORMAL_FAIL;
+        `CSW_FORMAL_FAIL;
+      assert_state :
+      assert property (@(posedge clk) !checking || state != 2'd3) `CSW_FORMAL_FAIL;
     end else if (ASSUME & 1) begin : g_logs_assumed
-      assume_logs : assume property (@(posedge clk) !checking || (logs_match && losers_match &&
+      assume_logs :
+      assume property (@(posedge clk) !checking || (logs_match && losers_match &&
           (!filling || (live_reg == {LABELS{1'b0}} && releasing_reg == {LABELS{1'b0}} &&
            cur_count_reg == {CW{1'b0}} && prev_count_reg == {CW{1'b0}} && !take_write)) &&
           state != 2'd3));
@@ -804,71 +822,85 @@ module csw_ccl_labels_formal #(
 
     if (CHECK & 2) begin : g_pool
       // No label is handed out while live or on its way back from the release.
-      assert_take_free : assert property (@(posedge clk) !checking || !take ||
-          (!live_reg[alloc_label] && !releasing_reg[alloc_label])) `CSW_FORMAL_FAIL;
+      assert_take_free :
+      assert property (@(posedge clk) !checking || !take ||
+          (!live_reg[alloc_label] && !releasing_reg[alloc_label]))
+        `CSW_FORMAL_FAIL;
       // Outside the fill every label is exactly once live, releasing or in the pool.
-      assert_owned_once : assert property (@(posedge clk) !checking || filling || ownership_ok)
-          `CSW_FORMAL_FAIL;
+      assert_owned_once :
+      assert property (@(posedge clk) !checking || filling || ownership_ok) `CSW_FORMAL_FAIL;
       // During the fill the pool holds the labels pushed so far, each once.
-      assert_fill_order : assert property (@(posedge clk) !checking || !filling || fill_ok)
-          `CSW_FORMAL_FAIL;
+      assert_fill_order :
+      assert property (@(posedge clk) !checking || !filling || fill_ok) `CSW_FORMAL_FAIL;
       // After the fill, and at rest between jobs, the pool holds every label once.
-      assert_full_after_fill : assert property (@(posedge clk) !checking || !fill_seen_reg ||
-          filling || full_ok) `CSW_FORMAL_FAIL;
-      assert_full_at_rest : assert property (@(posedge clk) !checking || !rest || full_ok)
-          `CSW_FORMAL_FAIL;
-      assert_pool_shape : assert property (@(posedge clk) !checking || pool_shape_ok)
-          `CSW_FORMAL_FAIL;
-      assert_release : assert property (@(posedge clk) !checking || release_shape_ok)
-          `CSW_FORMAL_FAIL;
-      assert_release_pending : assert property (@(posedge clk) !checking || !release_push ||
-          releasing_reg[release_loser]) `CSW_FORMAL_FAIL;
+      assert_full_after_fill :
+      assert property (@(posedge clk) !checking || !fill_seen_reg || filling || full_ok)
+        `CSW_FORMAL_FAIL;
+      assert_full_at_rest :
+      assert property (@(posedge clk) !checking || !rest || full_ok) `CSW_FORMAL_FAIL;
+      assert_pool_shape :
+      assert property (@(posedge clk) !checking || pool_shape_ok) `CSW_FORMAL_FAIL;
+      assert_release :
+      assert property (@(posedge clk) !checking || release_shape_ok) `CSW_FORMAL_FAIL;
+      assert_release_pending :
+      assert property (@(posedge clk) !checking || !release_push || releasing_reg[release_loser])
+        `CSW_FORMAL_FAIL;
     end else if (ASSUME & 2) begin : g_pool_assumed
-      assume_pool : assume property (@(posedge clk) !checking || ((filling || ownership_ok) &&
+      assume_pool :
+      assume property (@(posedge clk) !checking || ((filling || ownership_ok) &&
           (!filling || fill_ok) && pool_shape_ok && release_shape_ok));
     end
 
     if (CHECK & 4) begin : g_replay
       // The replay pipeline holds the log entries next in line, in order.
-      assert_replay_shape : assert property (@(posedge clk) !checking || replay_shape_ok)
-          `CSW_FORMAL_FAIL;
+      assert_replay_shape :
+      assert property (@(posedge clk) !checking || replay_shape_ok) `CSW_FORMAL_FAIL;
     end else if (ASSUME & 4) begin : g_replay_assumed
-      assume_replay : assume property (@(posedge clk) !checking || replay_shape_ok);
+      assume_replay :
+      assume property (@(posedge clk) !checking || replay_shape_ok);
     end
 
     if (CHECK & 8) begin : g_roots
       // In the reference a label that has not lost is its own parent, and a loser of the
       // replayed row points at a root with the parent of its winner.
-      assert_roots : assert property (@(posedge clk) !checking || roots_ok) `CSW_FORMAL_FAIL;
-      assert_take_write : assert property (@(posedge clk) !checking || take_write_ok)
-          `CSW_FORMAL_FAIL;
+      assert_roots :
+      assert property (@(posedge clk) !checking || roots_ok) `CSW_FORMAL_FAIL;
+      assert_take_write :
+      assert property (@(posedge clk) !checking || take_write_ok) `CSW_FORMAL_FAIL;
     end else if (ASSUME & 8) begin : g_roots_assumed
-      assume_roots : assume property (@(posedge clk) !checking || (roots_ok && take_write_ok));
+      assume_roots :
+      assume property (@(posedge clk) !checking || (roots_ok && take_write_ok));
     end
 
     if (CHECK & 16) begin : g_own
       // A label is its own parent before any read can reach it, and no read of the parent
       // table comes in the cycle its take writes it.
-      assert_own_parent : assert property (@(posedge clk) !checking || parents_ok)
-          `CSW_FORMAL_FAIL;
-      assert_no_early_read : assert property (@(posedge clk) !checking || !take_write ||
-          !parent_read || parent_read_label != take_label) `CSW_FORMAL_FAIL;
+      assert_own_parent :
+      assert property (@(posedge clk) !checking || parents_ok) `CSW_FORMAL_FAIL;
+      assert_no_early_read :
+      assert property (@(posedge clk) !checking || !take_write ||
+          !parent_read || parent_read_label != take_label)
+        `CSW_FORMAL_FAIL;
     end else if (ASSUME & 16) begin : g_own_assumed
-      assume_own : assume property (@(posedge clk) !checking || parents_ok);
+      assume_own :
+      assume property (@(posedge clk) !checking || parents_ok);
     end
 
     if (CHECK & 32) begin : g_parents
       // Each replay write carries the loser's parent of the sequential replay, and once the
       // row end is over every loser holds it.
-      assert_replay_write : assert property (@(posedge clk) !checking || !stage2 ||
-          replay_root == ref_of(loser2)) `CSW_FORMAL_FAIL;
-      assert_replayed : assert property (@(posedge clk) !checking || replayed_ok)
-          `CSW_FORMAL_FAIL;
-      assert_replay_values : assert property (@(posedge clk) !checking || replay_values_ok)
-          `CSW_FORMAL_FAIL;
+      assert_replay_write :
+      assert property (@(posedge clk) !checking || !stage2 || replay_root == ref_of(
+          loser2
+      ))
+        `CSW_FORMAL_FAIL;
+      assert_replayed :
+      assert property (@(posedge clk) !checking || replayed_ok) `CSW_FORMAL_FAIL;
+      assert_replay_values :
+      assert property (@(posedge clk) !checking || replay_values_ok) `CSW_FORMAL_FAIL;
       // A lookup returns the reference parent two cycles later.
-      assert_lookups : assert property (@(posedge clk) !checking || lookups_ok)
-          `CSW_FORMAL_FAIL;
+      assert_lookups :
+      assert property (@(posedge clk) !checking || lookups_ok) `CSW_FORMAL_FAIL;
     end
   endgenerate
 
@@ -881,47 +913,56 @@ module csw_ccl_labels_formal #(
   sva_take_free :
   assert property (@(posedge clk) disable iff (!checking)
       alloc_take |-> !live_reg[alloc_label] && !releasing_reg[alloc_label])
-  `CSW_FORMAL_FAIL;
+    `CSW_FORMAL_FAIL;
 
   sva_own_parent_after_take :
   assert property (@(posedge clk) disable iff (!rst_n)
       checking && alloc_take ##1 checking ##1 checking |->
-      parent_flat[$past(alloc_label, 2)*LW+:LW] == $past(alloc_label, 2))
-  `CSW_FORMAL_FAIL;
+      parent_flat[$past(
+      alloc_label, 2
+  )*LW+:LW] == $past(
+      alloc_label, 2
+  ))
+    `CSW_FORMAL_FAIL;
 
   sva_no_read_before_write :
   assert property (@(posedge clk) disable iff (!checking)
-      alloc_take |=> !parent_read || parent_read_label != $past(alloc_label))
-  `CSW_FORMAL_FAIL;
+      alloc_take |=> !parent_read || parent_read_label != $past(
+      alloc_label
+  ))
+    `CSW_FORMAL_FAIL;
 
   sva_full_after_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
       checking && filling ##1 checking && !filling |-> full_ok)
-  `CSW_FORMAL_FAIL;
+    `CSW_FORMAL_FAIL;
 
   sva_full_at_rest :
-  assert property (@(posedge clk) disable iff (!checking) rest |-> full_ok)
-  `CSW_FORMAL_FAIL;
+  assert property (@(posedge clk) disable iff (!checking) rest |-> full_ok) `CSW_FORMAL_FAIL;
 
   sva_owned_once :
   assert property (@(posedge clk) disable iff (!checking) !filling |-> ownership_ok)
-  `CSW_FORMAL_FAIL;
+    `CSW_FORMAL_FAIL;
 
   sva_replay_write :
-  assert property (@(posedge clk) disable iff (!checking) stage2 |-> replay_root == ref_of(loser2))
-  `CSW_FORMAL_FAIL;
+  assert property (@(posedge clk) disable iff (!checking) stage2 |-> replay_root == ref_of(
+      loser2
+  ))
+    `CSW_FORMAL_FAIL;
 
   sva_row_end_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       checking && row_end_busy ##1 checking && !row_end_busy |->
       replayed_ok && roots_ok && releasing_reg == {LABELS{1'b0}})
-  `CSW_FORMAL_FAIL;
+    `CSW_FORMAL_FAIL;
 
   sva_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
       checking && parent_rd_en ##1 checking ##1 checking |->
-      parent_rd_root == $past(lookup_expect, 2))
-  `CSW_FORMAL_FAIL;
+      parent_rd_root == $past(
+      lookup_expect, 2
+  ))
+    `CSW_FORMAL_FAIL;
 `endif
 
   // REACH
@@ -941,16 +982,19 @@ module csw_ccl_labels_formal #(
     end
   end
 
-  cover_rebuild_live : cover property (@(posedge clk) checking && rebuild_take &&
-      live_reg != {LABELS{1'b0}});
-  cover_refill_after_rebuild : cover property (@(posedge clk) checking && rebuilt_reg &&
-      fill_seen_reg && !filling && full_ok);
-  cover_chain_row_end : cover property (@(posedge clk) checking && row_end_take &&
-      chain_count >= 2);
-  cover_forward1 : cover property (@(posedge clk) checking && stage2 && dut.forward1);
-  cover_forward2 : cover property (@(posedge clk) checking && stage2 && dut.forward2);
-  cover_exhausted : cover property (@(posedge clk) checking && alloc_exhausted);
-  cover_release_to_rest : cover property (@(posedge clk) checking && rest && released_reg &&
-      full_ok);
+  cover_rebuild_live :
+  cover property (@(posedge clk) checking && rebuild_take && live_reg != {LABELS{1'b0}});
+  cover_refill_after_rebuild :
+  cover property (@(posedge clk) checking && rebuilt_reg && fill_seen_reg && !filling && full_ok);
+  cover_chain_row_end :
+  cover property (@(posedge clk) checking && row_end_take && chain_count >= 2);
+  cover_forward1 :
+  cover property (@(posedge clk) checking && stage2 && dut.forward1);
+  cover_forward2 :
+  cover property (@(posedge clk) checking && stage2 && dut.forward2);
+  cover_exhausted :
+  cover property (@(posedge clk) checking && alloc_exhausted);
+  cover_release_to_rest :
+  cover property (@(posedge clk) checking && rest && released_reg && full_ok);
 
 endmodule

@@ -9,27 +9,27 @@ module tb;
   localparam LW = $clog2(LABELS);
   localparam WATCHDOG_CYCLES = CYCLES + 1000;
 
-  logic                          clk = 1'b0;
-  logic                          rst_n;
-  logic                          alloc_take;
-  logic                          free_valid;
-  logic [                LW-1:0] free_label;
-  logic                          parent_rd_en;
-  logic [                LW-1:0] parent_rd_label;
-  logic                          lastrun_rd_en;
-  logic                          lastrun_rd_parity;
-  logic [                LW-1:0] lastrun_rd_label;
-  logic                          lastrun_wr_en;
-  logic                          lastrun_wr_parity;
-  logic [                LW-1:0] lastrun_wr_label;
+  logic                           clk = 1'b0;
+  logic                           rst_n;
+  logic                           alloc_take;
+  logic                           free_valid;
+  logic [                 LW-1:0] free_label;
+  logic                           parent_rd_en;
+  logic [                 LW-1:0] parent_rd_label;
+  logic                           lastrun_rd_en;
+  logic                           lastrun_rd_parity;
+  logic [                 LW-1:0] lastrun_rd_label;
+  logic                           lastrun_wr_en;
+  logic                           lastrun_wr_parity;
+  logic [                 LW-1:0] lastrun_wr_label;
   logic [$clog2(MAX_WIDTH/2)-1:0] lastrun_wr_index;
-  logic                          merge_valid;
-  logic                          merge_parity;
-  logic [                LW-1:0] merge_loser;
-  logic [                LW-1:0] merge_winner;
-  logic                          row_end_valid;
-  logic                          row_end_parity;
-  logic                          rebuild_valid;
+  logic                           merge_valid;
+  logic                           merge_parity;
+  logic [                 LW-1:0] merge_loser;
+  logic [                 LW-1:0] merge_winner;
+  logic                           row_end_valid;
+  logic                           row_end_parity;
+  logic                           rebuild_valid;
 
   always #1 clk = !clk;
 
@@ -140,8 +140,9 @@ module tb;
       if (ready && !drain && $urandom_range(999) < rebuild_permille) begin
         rebuild_valid = 1'b1;
       end else if (ready) begin
-        if (!drain && u_harness.alloc_valid && !u_harness.alloc_exhausted &&
-            $urandom_range(99) < take_percent) begin
+        if (!drain && u_harness.alloc_valid && !u_harness.alloc_exhausted && $urandom_range(
+                99
+            ) < take_percent) begin
           alloc_take = 1'b1;
         end
         freed = pick(roots);
@@ -241,8 +242,9 @@ module tb;
     @(negedge clk);
     $display("%0d row ends, %0d with a chain of two or more, %0d forwards from one entry ahead,",
              row_ends, chains, forwards1);
-    $display("%0d from two ahead, %0d released losers, %0d lookups, %0d rebuilds (%0d with live labels),",
-             forwards2, releases, lookups_done, rebuilds, rebuilds_live);
+    $display(
+        "%0d from two ahead, %0d released losers, %0d lookups, %0d rebuilds (%0d with live labels),",
+        forwards2, releases, lookups_done, rebuilds, rebuilds_live);
     $display("%0d rests with every label in the pool, %0d cycles with every label live", rests,
              exhausted);
     if (u_harness.failures == 0 && row_ends > 5000 && chains > 200 && forwards1 > 200 &&
