@@ -918,8 +918,9 @@ Property                    Meaning                                             
                             parent once its write has landed and itself before,
                             so every loser holds it when the row end is over
 ``assert_replay_values``    the parent read of each entry in flight returned     parents
-                            what the table held at the read, and the forwarding
-                            registers hold the reference parents of their losers
+                            what the table held at the read, and the
+                            forwarding registers hold the reference parents
+                            of their losers
 ``assert_lookups``          a lookup returns the reference parent of its label   parents
                             two cycles later
 ==========================  ===================================================  =======
@@ -961,19 +962,21 @@ Results
 =======  ===============  ===============  ============  ===================
 Task     Engine           Depth            Run time      Result
 =======  ===============  ===============  ============  ===================
-logs     smtbmc bitwuzla  k-induction, 2   about 50 s    pass (unbounded)
-pool     smtbmc bitwuzla  k-induction, 2   about 90 s    pass (unbounded)
-replay   smtbmc bitwuzla  k-induction, 2   about 25 s    pass (unbounded)
-roots    smtbmc bitwuzla  k-induction, 2   about 80 s    pass (unbounded)
-own      smtbmc bitwuzla  k-induction, 2   about 35 s    pass (unbounded)
-parents  smtbmc bitwuzla  k-induction, 2   about 65 s    pass (unbounded)
-reach    smtbmc yices     24               about 25 s    all seven reached
+logs     smtbmc bitwuzla  k-induction, 2   34 s          pass (unbounded)
+pool     smtbmc bitwuzla  k-induction, 2   86 s          pass (unbounded)
+replay   smtbmc bitwuzla  k-induction, 2   19 s          pass (unbounded)
+roots    smtbmc bitwuzla  k-induction, 2   100 s         pass (unbounded)
+own      smtbmc bitwuzla  k-induction, 2   29 s          pass (unbounded)
+parents  smtbmc bitwuzla  k-induction, 2   62 s          pass (unbounded)
+reach    smtbmc yices     24               30 s          all seven reached
 =======  ===============  ===============  ============  ===================
 
-The run times were measured with ``make formal-csw_ccl_labels.TASK`` on
-commit ``223348d``, two to four tasks at once on eight cores with a load
-average of about 50 from other jobs. Every property holds for every
-reachable state at these sizes, so no depth limits them.
+The run times are those of ``make formal`` on commit ``31c7bb3``, three
+tasks at a time (``JOBS=3``) on eight cores with a load average of about 42
+from other jobs. All 32 tasks of the target passed, the 25 of Coswig-HIST
+among them, in 12 minutes 12 seconds. Every property of the label unit holds
+for every state reachable from reset under the rules above, at these sizes,
+so no depth limits them.
 
 We first proved all groups in one task, with the reference applying a whole
 log in the row end cycle. That task passed in 578 s, too close to the
@@ -1035,7 +1038,7 @@ way. Besides the properties of the proof it runs their concurrent forms
 (``sva_*``) written as implications over cycles. It requires 5,000 row ends,
 200 of them with a chain, 200 writes forwarded from one entry ahead and 100
 from two ahead, 50 rebuilds with live labels, 200 rests and 100 cycles with
-every label live. On seed 21 (commit ``223348d``) it saw 27,191 row ends,
+every label live. On seed 21 (commit ``31c7bb3``) it saw 27,191 row ends,
 1,328 with a chain, 4,060 and 984 forwarded writes, 13,621 released losers,
 20,237 lookups, 895 rebuilds (668 with live labels), 16,505 rests and
 19,907 cycles with every label live, with no property failing.
