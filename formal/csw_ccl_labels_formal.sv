@@ -349,11 +349,11 @@ module csw_ccl_labels_formal #(
 
   // INPUT RULES
   // The walk takes only an offered label with one free, frees only a live root that took no
-  // union in this row, and logs a
-  // union of two live roots that have not lost in this row or the one before. It looks up
-  // only live labels taken before this row. Requests come only while the tables are ready,
-  // never with a rebuild, a row end never with a rebuild, and a row end and its unions carry the parity of the
-  // row, which alternates while either log holds an entry.
+  // union in this row, and logs a union of two live roots that have not lost in this row or
+  // the one before. It looks up only live labels taken before this row. Requests come only
+  // while the tables are ready and never with a rebuild, a row end never with a rebuild, and
+  // a row end and its unions carry the parity of the row, which alternates while either log
+  // holds an entry.
   reg [LABELS-1:0] won_cur;
   integer won_entry;
 
