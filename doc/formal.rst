@@ -976,7 +976,9 @@ tasks at a time (``JOBS=3``) on eight cores with a load average of about 42
 from other jobs. All 32 tasks of the target passed, the 25 of Coswig-HIST
 among them, in 12 minutes 12 seconds. Every property of the label unit holds
 for every state reachable from reset under the rules above, at these sizes,
-so no depth limits them.
+so no depth limits them. The seven tasks alone, rerun on commit ``ac69bc0``
+(whose harness differs from ``31c7bb3`` in one comment), passed again in
+2 minutes 29 seconds, three at a time.
 
 We first proved all groups in one task, with the reference applying a whole
 log in the row end cycle. That task passed in 578 s, too close to the
@@ -987,7 +989,11 @@ every task under two minutes.
 In a copy of the unit with the forwarding of the entry one ahead removed,
 the parents task no longer passed (its induction step fails on
 ``assert_replay_write``), and the simulation below failed on the same
-property. In a copy of the pool whose head takes stale prefetch entries after
+property. A bounded run of the parents group alone, to depth 20 and with no
+group assumed, found the case of C1 in 48 s: labels 0 to 3 are taken, the
+unions 1->0 and 0->2 are logged, the second in the cycle of the row end, and
+in step 19 the replay writes parent 0 for label 1, where the sequential
+replay gives 2. In a copy of the pool whose head takes stale prefetch entries after
 a rebuild, the pool task no longer passed (``assert_fill_order`` and
 ``assert_pool_shape``). Neither copy is in the repository.
 
