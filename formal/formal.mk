@@ -8,6 +8,8 @@ FORMAL_RUNS_JOINT := csw_joint.sums csw_joint.reach
 FORMAL_RUNS_FETCH := csw_fetch.walk csw_fetch.issue csw_fetch.groups csw_fetch.strict csw_fetch.reach
 FORMAL_RUNS := $(FORMAL_RUNS_PRIVATE) $(FORMAL_RUNS_CONFLICT) $(FORMAL_RUNS_BINS)
 FORMAL_RUNS += $(FORMAL_RUNS_JOINT) $(FORMAL_RUNS_FETCH)
+FORMAL_RUNS_CCL_UF := csw_ccl_uf.sums csw_ccl_uf.progress csw_ccl_uf.reach
+FORMAL_RUNS += $(FORMAL_RUNS_CCL_UF)
 # Outside the target: runs that did not finish within their time-out.
 FORMAL_EXTRA_RUNS := csw_conflict.ledger csw_conflict.queues
 # Also outside: the joint run deep enough for a clamp, which does not finish.
@@ -122,3 +124,14 @@ test-formal-sim-fetch:
 
 test-formal-sim-joint:
 	@dv/scripts/run_sim.sh formal-sim-joint $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_JOINT)
+
+# UNION-FIND HARNESS IN THE SIMULATOR
+FORMAL_SIM_CCL_UF := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v \
+  rtl/common/csw_ram_1rw.v rtl/csw_ccl_walk_queue.v rtl/csw_ccl_walk_stack.v \
+  rtl/csw_ccl_walk_look.v rtl/csw_ccl_walk.v rtl/csw_ccl_labels_pool.v rtl/csw_ccl_labels.v \
+  rtl/csw_ccl_stats_terms.v rtl/csw_ccl_stats.v formal/csw_formal_hold.sv \
+  formal/csw_ccl_uf_formal.sv formal/csw_ccl_uf_sim_stream.sv formal/csw_ccl_uf_sim_tb.sv
+FORMAL_SIM_TESTS += formal-sim-ccl-uf
+
+test-formal-sim-ccl-uf:
+	@dv/scripts/run_sim.sh formal-sim-ccl-uf $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_CCL_UF)
