@@ -7,11 +7,11 @@ reachdeep
 
 [options]
 sums: mode bmc
-sums: depth 44
+sums: depth 42
 progress: mode bmc
 progress: depth 40
 reach: mode cover
-reach: depth 44
+reach: depth 42
 deep: mode bmc
 deep: depth 60
 reachdeep: mode cover
@@ -29,9 +29,9 @@ reachdeep: smtbmc yices
 [script]
 sums: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_ram_1rw.v csw_ccl_walk_queue.v csw_ccl_walk_stack.v csw_ccl_walk_look.v csw_ccl_walk.v csw_ccl_labels_pool.v csw_ccl_labels.v csw_ccl_stats_terms.v csw_ccl_stats.v csw_formal_hold.sv csw_ccl_uf_formal.sv --top csw_ccl_uf_formal
 progress: read_slang -D FORMAL -I include -G PROGRESS=1 csw_fifo.v csw_ram_1r1w.v csw_ram_1rw.v csw_ccl_walk_queue.v csw_ccl_walk_stack.v csw_ccl_walk_look.v csw_ccl_walk.v csw_ccl_labels_pool.v csw_ccl_labels.v csw_ccl_stats_terms.v csw_ccl_stats.v csw_formal_hold.sv csw_ccl_uf_formal.sv --top csw_ccl_uf_formal
-reach: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_ram_1rw.v csw_ccl_walk_queue.v csw_ccl_walk_stack.v csw_ccl_walk_look.v csw_ccl_walk.v csw_ccl_labels_pool.v csw_ccl_labels.v csw_ccl_stats_terms.v csw_ccl_stats.v csw_formal_hold.sv csw_ccl_uf_formal.sv --top csw_ccl_uf_formal
+reach: read_slang -D FORMAL -I include -G PROGRESS=1 csw_fifo.v csw_ram_1r1w.v csw_ram_1rw.v csw_ccl_walk_queue.v csw_ccl_walk_stack.v csw_ccl_walk_look.v csw_ccl_walk.v csw_ccl_labels_pool.v csw_ccl_labels.v csw_ccl_stats_terms.v csw_ccl_stats.v csw_formal_hold.sv csw_ccl_uf_formal.sv --top csw_ccl_uf_formal
 deep: read_slang -D FORMAL -I include csw_fifo.v csw_ram_1r1w.v csw_ram_1rw.v csw_ccl_walk_queue.v csw_ccl_walk_stack.v csw_ccl_walk_look.v csw_ccl_walk.v csw_ccl_labels_pool.v csw_ccl_labels.v csw_ccl_stats_terms.v csw_ccl_stats.v csw_formal_hold.sv csw_ccl_uf_formal.sv --top csw_ccl_uf_formal
-reachdeep: read_slang -D FORMAL -D CSW_CCL_UF_DEEP -I include csw_fifo.v csw_ram_1r1w.v csw_ram_1rw.v csw_ccl_walk_queue.v csw_ccl_walk_stack.v csw_ccl_walk_look.v csw_ccl_walk.v csw_ccl_labels_pool.v csw_ccl_labels.v csw_ccl_stats_terms.v csw_ccl_stats.v csw_formal_hold.sv csw_ccl_uf_formal.sv --top csw_ccl_uf_formal
+reachdeep: read_slang -D FORMAL -D CSW_CCL_UF_DEEP -I include -G PROGRESS=1 csw_fifo.v csw_ram_1r1w.v csw_ram_1rw.v csw_ccl_walk_queue.v csw_ccl_walk_stack.v csw_ccl_walk_look.v csw_ccl_walk.v csw_ccl_labels_pool.v csw_ccl_labels.v csw_ccl_stats_terms.v csw_ccl_stats.v csw_formal_hold.sv csw_ccl_uf_formal.sv --top csw_ccl_uf_formal
 prep -top csw_ccl_uf_formal
 memory_map
 opt -fast

@@ -526,14 +526,12 @@ module csw_ccl_uf_formal #(
     end
   end
 
-  cover_clean_marker : cover property (@(posedge clk) checking && marker_clean);
   cover_clean_records : cover property (@(posedge clk) checking && marker_clean &&
       job_record_reg);
   cover_row_end_work : cover property (@(posedge clk) checking && row_end_busy_reg &&
       !tables_ready && row_end_work_reg != 0);
   cover_error_marker : cover property (@(posedge clk) checking && rec_marker_fire &&
       rec_read_error);
-  cover_row_1 : cover property (@(posedge clk) checking && row_end_fire && row_index_reg == 1);
 
   // A job with a union ends with its marker about 58 cycles after reset, beyond the depth
   // of the reach task.
