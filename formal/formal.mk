@@ -134,6 +134,7 @@ FORMAL_SIM_CCL_UF := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ra
   rtl/csw_ccl_stats_terms.v rtl/csw_ccl_stats.v formal/csw_formal_hold.sv \
   formal/csw_ccl_uf_formal.sv formal/csw_ccl_uf_sim_stream.sv formal/csw_ccl_uf_sim_tb.sv
 FORMAL_SIM_TESTS += formal-sim-ccl-uf
+TESTS += formal-sim-ccl-uf
 
 test-formal-sim-ccl-uf:
 	@dv/scripts/run_sim.sh formal-sim-ccl-uf $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_CCL_UF)
