@@ -5,6 +5,8 @@ module csw_ccl_uf_formal #(
     parameter MAX_WIDTH = 8,
     parameter LABELS = 8,
     parameter PROGRESS = 0,  // record side always ready and runs always offered
+    parameter CHECK_SUMS = 1,  // sums, marker and end-of-row properties
+    parameter CHECK_LEDGER = 1,  // walk ledger property
     parameter TOTAL_WIDTH = 12,
     parameter SUM_X_BITS = 6,
     parameter SUM_VALUE_BITS = 6
@@ -393,6 +395,49 @@ module csw_ccl_uf_formal #(
 
   wire marker_clean = rec_marker_fire && !rec_read_error && !rec_label_overflow;
 
+  // WALK LEDGER
+  // The run sums the walk's steps have taken, less the chain deltas it has committed, are
+  // what its chain accumulator holds. A job stopped by a read error or a label overflow
+  // drops its accumulator, so the ledger is not checked after the stop.
+  localparam SUMS_WIDTH = `CSW_CCL_ROW_AREA_WIDTH + `CSW_CCL_ROW_SUM_X_WIDTH +
+      `CSW_CCL_ROW_SUM_X2_WIDTH + `CSW_CCL_ROW_SUM_VALUE_WIDTH;
+  localparam COMMIT_AREA_LSB = SUMS_WIDTH - `CSW_CCL_ROW_AREA_WIDTH;
+  localparam COMMIT_SUM_X_LSB = `CSW_CCL_ROW_SUM_X2_WIDTH + `CSW_CCL_ROW_SUM_VALUE_WIDTH;
+
+  wire                  walk_take = u_walk.step && u_walk.take_a;
+  wire                  walk_commit = u_walk.step && (u_walk.chain_end || u_walk.fresh);
+  wire [SUMS_WIDTH-1:0] walk_commit_sums = u_walk.commit_sums;
+  reg                   walk_ledger_valid_reg;
+  reg [TOTAL_WIDTH-1:0] walk_area_reg;
+  reg [TOTAL_WIDTH-1:0] walk_sum_x_reg;
+  reg [TOTAL_WIDTH-1:0] walk_sum_value_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_fire) begin
+      walk_ledger_valid_reg <= rst_n;
+      walk_area_reg <= {TOTAL_WIDTH{1'b0}};
+      walk_sum_x_reg <= {TOTAL_WIDTH{1'b0}};
+      walk_sum_value_reg <= {TOTAL_WIDTH{1'b0}};
+    end else begin
+      if (u_walk.state_reg == 3'd3) begin
+        walk_ledger_valid_reg <= 1'b0;
+      end
+      walk_area_reg <= walk_area_reg +
+          (walk_take ? u_walk.a_area[TOTAL_WIDTH-1:0] : {TOTAL_WIDTH{1'b0}}) -
+          (walk_commit ? walk_commit_sums[COMMIT_AREA_LSB+:TOTAL_WIDTH] : {TOTAL_WIDTH{1'b0}});
+      walk_sum_x_reg <= walk_sum_x_reg +
+          (walk_take ? u_walk.a_sum_x[TOTAL_WIDTH-1:0] : {TOTAL_WIDTH{1'b0}}) -
+          (walk_commit ? walk_commit_sums[COMMIT_SUM_X_LSB+:TOTAL_WIDTH] : {TOTAL_WIDTH{1'b0}});
+      walk_sum_value_reg <= walk_sum_value_reg +
+          (walk_take ? u_walk.a_sum_value[TOTAL_WIDTH-1:0] : {TOTAL_WIDTH{1'b0}}) -
+          (walk_commit ? walk_commit_sums[TOTAL_WIDTH-1:0] : {TOTAL_WIDTH{1'b0}});
+    end
+  end
+
+  wire walk_ledger_match = (walk_area_reg == u_walk.acc_area_reg[TOTAL_WIDTH-1:0]) &&
+      (walk_sum_x_reg == u_walk.acc_sum_x_reg[TOTAL_WIDTH-1:0]) &&
+      (walk_sum_value_reg == u_walk.acc_sum_value_reg[TOTAL_WIDTH-1:0]);
+
   // ROW ACCOUNTS
   // Runs and unions of the current row and the rows before it, cleared at each push.
   // They give the bounds of the row walk and of the end-of-row work.
@@ -487,24 +532,28 @@ module csw_ccl_uf_formal #(
 
   // PROPERTIES
   // Sums of an error-free job
-  assert_area : assert property (@(posedge clk) !checking || !marker_clean ||
+  assert_area : assert property (@(posedge clk) !checking || !CHECK_SUMS || !marker_clean ||
       area_total_reg == 0) `CSW_FORMAL_FAIL;
-  assert_sum_x : assert property (@(posedge clk) !checking || !marker_clean ||
+  assert_sum_x : assert property (@(posedge clk) !checking || !CHECK_SUMS || !marker_clean ||
       sum_x_total_reg == 0) `CSW_FORMAL_FAIL;
-  assert_sum_value : assert property (@(posedge clk) !checking || !marker_clean ||
-      sum_value_total_reg == 0) `CSW_FORMAL_FAIL;
+  assert_sum_value : assert property (@(posedge clk) !checking || !CHECK_SUMS ||
+      !marker_clean || sum_value_total_reg == 0) `CSW_FORMAL_FAIL;
+
+  // Chain sums of the walk, in every cycle of a job that has not been stopped
+  assert_walk_ledger : assert property (@(posedge clk) !checking || !CHECK_LEDGER ||
+      !job_open_reg || !walk_ledger_valid_reg || walk_ledger_match) `CSW_FORMAL_FAIL;
 
   // Records and markers belong to the open job
-  assert_record_in_job : assert property (@(posedge clk) !checking || !rec_valid ||
-      job_open_reg) `CSW_FORMAL_FAIL;
-  assert_marker_last : assert property (@(posedge clk) !checking || !rec_marker_fire ||
-      !stream_open_reg) `CSW_FORMAL_FAIL;
-  assert_marker_error : assert property (@(posedge clk) !checking || !rec_marker_fire ||
-      rec_read_error == marker_error_reg) `CSW_FORMAL_FAIL;
+  assert_record_in_job : assert property (@(posedge clk) !checking || !CHECK_SUMS ||
+      !rec_valid || job_open_reg) `CSW_FORMAL_FAIL;
+  assert_marker_last : assert property (@(posedge clk) !checking || !CHECK_SUMS ||
+      !rec_marker_fire || !stream_open_reg) `CSW_FORMAL_FAIL;
+  assert_marker_error : assert property (@(posedge clk) !checking || !CHECK_SUMS ||
+      !rec_marker_fire || rec_read_error == marker_error_reg) `CSW_FORMAL_FAIL;
 
-  // End-of-row work, in either task
-  assert_row_end_time : assert property (@(posedge clk) !checking || !row_end_busy_reg ||
-      tables_ready || row_end_time_reg < row_end_bound) `CSW_FORMAL_FAIL;
+  // End-of-row work
+  assert_row_end_time : assert property (@(posedge clk) !checking || !CHECK_SUMS ||
+      !row_end_busy_reg || tables_ready || row_end_time_reg < row_end_bound) `CSW_FORMAL_FAIL;
 
   // Walk progress, with the record side ready and runs offered
   assert_row_time : assert property (@(posedge clk) !checking || !PROGRESS || !row_end_fire ||

@@ -88,46 +88,79 @@ module tb;
       assert property (@(posedge clk) disable iff (!u_harness.checking) u_harness.marker_clean |->
           u_harness.area_total_reg == 0 && u_harness.sum_x_total_reg == 0 &&
           u_harness.sum_value_total_reg == 0)
-      else sva_failures++;
+      else begin
+        sva_failures++;
+        $error("%m failed");
+      end
+
+      sva_walk_ledger :
+      assert property (@(posedge clk) disable iff (!u_harness.checking)
+          u_harness.job_open_reg && u_harness.walk_ledger_valid_reg |->
+          u_harness.walk_ledger_match)
+      else begin
+        sva_failures++;
+        $error("%m failed");
+      end
 
       sva_record_in_job :
       assert property (@(posedge clk) disable iff (!u_harness.checking) u_harness.rec_valid |->
           u_harness.job_open_reg)
-      else sva_failures++;
+      else begin
+        sva_failures++;
+        $error("%m failed");
+      end
 
       sva_marker :
       assert property (@(posedge clk) disable iff (!u_harness.checking)
           u_harness.rec_marker_fire |-> !u_harness.stream_open_reg &&
           u_harness.rec_read_error == u_harness.marker_error_reg)
-      else sva_failures++;
+      else begin
+        sva_failures++;
+        $error("%m failed");
+      end
 
       sva_row_end_work :
       assert property (@(posedge clk) disable iff (!u_harness.checking)
           u_harness.row_end_take |=> ##[0:ROW_END_LIMIT-1] u_harness.tables_ready)
-      else sva_failures++;
+      else begin
+        sva_failures++;
+        $error("%m failed");
+      end
 
       sva_row_end_time :
       assert property (@(posedge clk) disable iff (!u_harness.checking)
           u_harness.row_end_busy_reg && !u_harness.tables_ready |->
           u_harness.row_end_time_reg < u_harness.row_end_bound)
-      else sva_failures++;
+      else begin
+        sva_failures++;
+        $error("%m failed");
+      end
 
       if (index == 1) begin : g_progress
         sva_row_time :
         assert property (@(posedge clk) disable iff (!u_harness.checking)
             u_harness.row_end_fire |-> u_harness.row_time_reg < u_harness.row_bound)
-        else sva_failures++;
+        else begin
+        sva_failures++;
+        $error("%m failed");
+      end
 
         sva_stall :
         assert property (@(posedge clk) disable iff (!u_harness.checking)
             u_harness.walk_busy && !u_harness.walk_moves |->
             ##[1:STALL_LIMIT] (!u_harness.walk_busy || u_harness.walk_moves))
-        else sva_failures++;
+        else begin
+        sva_failures++;
+        $error("%m failed");
+      end
 
         sva_stall_bound :
         assert property (@(posedge clk) disable iff (!u_harness.checking)
             u_harness.walk_busy |-> u_harness.stall_reg <= u_harness.stall_bound)
-        else sva_failures++;
+        else begin
+        sva_failures++;
+        $error("%m failed");
+      end
       end
     end
   endgenerate

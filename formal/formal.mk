@@ -8,7 +8,7 @@ FORMAL_RUNS_JOINT := csw_joint.sums csw_joint.reach
 FORMAL_RUNS_FETCH := csw_fetch.walk csw_fetch.issue csw_fetch.groups csw_fetch.strict csw_fetch.reach
 FORMAL_RUNS := $(FORMAL_RUNS_PRIVATE) $(FORMAL_RUNS_CONFLICT) $(FORMAL_RUNS_BINS)
 FORMAL_RUNS += $(FORMAL_RUNS_JOINT) $(FORMAL_RUNS_FETCH)
-FORMAL_RUNS_CCL_UF := csw_ccl_uf.sums csw_ccl_uf.progress csw_ccl_uf.reach
+FORMAL_RUNS_CCL_UF := csw_ccl_uf.sums csw_ccl_uf.ledger csw_ccl_uf.progress csw_ccl_uf.reach
 FORMAL_RUNS += $(FORMAL_RUNS_CCL_UF)
 # Outside the target: runs that did not finish within their time-out.
 FORMAL_EXTRA_RUNS := csw_conflict.ledger csw_conflict.queues
