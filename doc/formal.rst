@@ -819,3 +819,183 @@ drain. The fetch test took 5,317 markers, 713 of them with a read error, and
 dropped 2,237 beats by walk and 48 by count. Before the fix above it counted
 61 failures of the strict rule. The planted fetch bug made it fail within the
 first 10,000 cycles.
+
+Coswig-CCL
+----------
+
+Walk, labels and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness (``formal/csw_ccl_uf_formal.sv``) wires csw_ccl_walk,
+csw_ccl_labels and csw_ccl_stats together as the block does, at
+``MAX_WIDTH`` 8 and ``LABELS`` 8. Every RAM of the three units is then held in
+flops. Coordinates, run sums and record fields keep the widths of the block,
+because they come from the shared defines. The job push, the run stream and
+``rec_ready`` are free under the input rules below, and the harness keeps
+three running totals of the open job: the area, sum of x and sum of values of
+the runs the walk has taken, less those of the records the statistics unit
+has emitted. They are cleared when the job's marker leaves the statistics
+unit. A second ledger follows the walk alone: the sums of the runs its steps
+take, less the chain deltas it commits to the statistics unit, must equal its
+chain accumulator in every cycle, so a lost or doubled run shows in the row
+where it happens.
+
+The harness also counts the runs and unions of the current row and of the
+two rows before it, which give the bounds below. The row bound is the
+specification's per-row cycle bound of the walk, with ``L`` =
+``CSW_CCL_REFILL_LATENCY`` = 16:
+
+* A row ``y`` takes at most ``R(y) + R(y-1) + max(M(y-1), M(y-2)) + L``
+  cycles, counted as the specification counts them, from the cycle after the
+  walk took the ``ROW_END`` of row ``y - 1`` (for row 0, from the first
+  cycle the stream is offered) to the cycle it takes the ``ROW_END`` of row
+  ``y``.
+* In a row walk or the wait before the job's marker, the walk goes at most
+  ``max(M(y-1), M(y-2)) + L`` cycles without a step, a row end or the
+  marker.
+* After the label unit takes a row end, its tables are busy for at most
+  ``max(M(y), M(y-1)) + 4`` cycles. The two log walks read one entry a cycle
+  each, and the last entry still needs the two-cycle log read and the parent
+  write before the unit returns to idle.
+
+Properties
+^^^^^^^^^^
+
+==========================  ==================================================  ====================
+Property                    Meaning                                             Tasks
+==========================  ==================================================  ====================
+``assert_area``             when the marker of a job without read error or      sums, progress, deep
+                            label overflow leaves, the records of the job
+                            carried exactly the area of its runs
+``assert_sum_x``            the same for the sum of x                           sums, progress, deep
+``assert_sum_value``        the same for the sum of values                      sums, progress, deep
+``assert_walk_ledger``      in every cycle of a job not stopped by a read       ledger, deep
+                            error or an overflow, the sums of the runs that
+                            walk steps have taken, less the chain deltas
+                            committed, equal the chain accumulator
+``assert_record_in_job``    a record or marker is offered only while a job is   sums, progress, deep
+                            open
+``assert_marker_last``      the marker leaves only after the walk has taken     sums, progress, deep
+                            the job's marker
+``assert_marker_error``     the marker's read-error flag is that of the job's   sums, progress, deep
+                            run stream marker
+``assert_row_end_time``     the end-of-row bound above                          sums, progress, deep
+``assert_row_time``         the per-row bound above                             progress
+``assert_stall``            the walk stall bound above                          progress
+==========================  ==================================================  ====================
+
+The reach task covers a job without error whose marker leaves after a
+record (``cover_clean_records``), end-of-row work with at least one union
+(``cover_row_end_work``) and a marker with a read error
+(``cover_error_marker``). The reachdeep task adds a job without error that
+had a union (``cover_clean_union``).
+
+Input rules
+^^^^^^^^^^^
+
+* Reset is asserted in the first cycle only.
+* A job is pushed only while ``job_ready`` and ``init_done`` are high, and
+  only once the marker of the job before has left the statistics unit, so
+  the walk holds one job at a time. The connectivity is free.
+* Run stream entries come only between the push and the walk's taking of the
+  marker, and hold their payload until taken.
+* A run has ``start <= end < MAX_WIDTH``, starts at least two columns after
+  the end of the run before it in the row, and has ``end - start + 1`` as its
+  area. Its sum of x and sum of values are free below 64 and its sum of x^2
+  is free, so the proof holds for any partial sums, not only those of the
+  columns.
+* A ``ROW_END`` may come at any time, so empty rows are included. A marker
+  without read error comes only at the start of a row, after at least one
+  row. A marker with read error may come anywhere, also inside a row.
+* In the progress and reach tasks only, ``rec_ready`` is high in every cycle
+  and the stream offers an entry in every cycle until the walk takes the
+  marker.
+
+Results
+^^^^^^^
+
+=========  ================  =====  ============  ===================================
+Task       Engine            Depth  Run time      Result
+=========  ================  =====  ============  ===================================
+sums       smtbmc bitwuzla   42     272 s         pass (bounded)
+ledger     smtbmc bitwuzla   38     221 s         pass (bounded)
+progress   smtbmc bitwuzla   40     259 s         pass (bounded)
+reach      smtbmc yices      42     296 s         reached, the record job at step 41
+deep       smtbmc bitwuzla   60     DEEP_TIME     DEEP_RESULT
+reachdeep  smtbmc yices      60     RDEEP_TIME    RDEEP_RESULT
+=========  ================  =====  ============  ===================================
+
+The run times were taken on commit ``669508e`` (``make -j3`` of the tasks'
+``formal-`` targets, three at a time) with a load average of 40 to 50 on
+eight cores, from other jobs. The label pool fill takes the first nine
+cycles. The reach task finds a read-error marker leaving at step 21, union
+work at a row end at step 35 and, at step 41, the marker of an error-free
+job whose one run in its one row left as a record. In that trace the job is
+pushed at step 9, the walk takes its ``ROW_END`` about ten cycles after the
+run is offered and its marker about twelve cycles later, after the final
+pass, and the record and marker need four more cycles each through the
+statistics unit. Depth 42 therefore checks the sums of one-row jobs, with and
+without runs and in either connectivity, and the flags of jobs cut by a read
+error. The row bound is checked on rows 0 and 1 and the stall bound on every
+cycle to step 39. A job with a union ends its marker at about step 58, so
+conservation across a union, a gather and a forwarded read-modify-write is
+checked at the marker only by the deep task and the simulation below. Within
+depth 38 the ledger task follows the walk through unions and chains of
+several runs in rows 0 and 1, but it does not see the gathers and forwarding
+in the statistics unit.
+
+We tried two ways to go further. abc pdr on the progress task, for an
+unbounded proof, reached frame 21 within the 600-second time-out without
+proving a property. For deeper bounded runs, bit-blasting the flops so that
+unused record bits drop out of the model did not make the steps faster, and
+neither did yices or abc bmc3 in place of bitwuzla. Each step past 35 takes
+10 to 60 seconds on the loaded machine, so the target keeps depth 42 for the
+sums, 40 for the progress task and 38 for the ledger. With the ledger in the
+sums and progress tasks, each took more than seven minutes, so the ledger has
+a task of its own. No inductive invariant tying the totals to the live
+records was written.
+
+What is left out
+^^^^^^^^^^^^^^^^
+
+* Jobs of more than one row end beyond depth 42, so conservation through a
+  union is not proved within ``make formal``.
+* Sum of x^2, the y sums and the bounding box are not checked, and the label
+  overflow is not reached at this size. The record contents of overflow and
+  read-error jobs are not checked, only their marker flags.
+* Reset returns in no later cycle, and back-to-back jobs in the walk are
+  left out by the one-job rule.
+* The final pass after the last row has no bound of its own, as in the
+  specification. Only the stall bound covers it.
+
+Simulation
+^^^^^^^^^^
+
+``formal/csw_ccl_uf_sim_tb.sv`` runs two copies of the harness for 100,000
+cycles with a reset of three cycles half way (``make
+test-formal-sim-ccl-uf``, in ``make test``). The first takes random jobs of
+one to six rows with random density, widths up to ``MAX_WIDTH``, values 0 to
+7 a pixel, read errors on up to 10% of the jobs, stream gaps and
+``rec_ready`` from 10% to 100%. The second follows the progress rules. Every
+harness property runs, the input rules are checked as assertions, and the
+testbench adds the same properties as concurrent SVA with implications, the
+end-of-row and stall bounds also with fixed windows (``LABELS + 4`` and
+``LABELS + 16`` cycles). The test fails on any failed property and unless
+each harness ends at least 500 error-free jobs with records and sees 100
+unions, and the first at least 50 read errors.
+
+On seed 21 (``make test-formal-sim-ccl-uf`` on commit ``669508e``) the first
+harness ended 1,441 error-free jobs, 1,344 of them with records, and 78 jobs
+with a read error, and saw 255 unions and 2,738 records. The second ended
+1,517 error-free jobs and saw 247 unions. No job overflowed the pool. The
+longest end-of-row work took 7 cycles and the longest walk stall 12 cycles.
+
+Three planted bugs, each in a copy of one unit, made the simulation fail: a
+chain accumulator that keeps only the last run's sum of values
+(``assert_sum_value`` and ``assert_walk_ledger``), a statistics merge that
+takes the larger area instead of the sum (``assert_area``), and a label row
+end that waits for the replay's write history to drain
+(``assert_row_end_time``). With the first, the ledger task fails at step 32,
+in row 1 of a job whose row 0 is one run across the width. The second needs
+a record merged with another record, which comes only with a union or a
+chain over two rows, so no task within ``make formal`` can see it.
