@@ -920,29 +920,33 @@ Task       Engine            Depth  Run time      Result
 sums       smtbmc bitwuzla   42     272 s         pass (bounded)
 ledger     smtbmc bitwuzla   38     221 s         pass (bounded)
 progress   smtbmc bitwuzla   40     259 s         pass (bounded)
-reach      smtbmc yices      42     296 s         reached, the record job at step 41
-deep       smtbmc bitwuzla   60     DEEP_TIME     DEEP_RESULT
-reachdeep  smtbmc yices      60     RDEEP_TIME    RDEEP_RESULT
+reach      smtbmc yices      42     184 s         reached, the record job at step 41
+deep       smtbmc bitwuzla   60     over 600 s    undecided at step 41
+reachdeep  smtbmc yices      60     over 600 s    undecided at step 52
 =========  ================  =====  ============  ===================================
 
-The run times were taken on commit ``669508e`` (``make -j3`` of the tasks'
-``formal-`` targets, three at a time) with a load average of 40 to 50 on
-eight cores, from other jobs. The label pool fill takes the first nine
-cycles. The reach task finds a read-error marker leaving at step 21, union
-work at a row end at step 35 and, at step 41, the marker of an error-free
-job whose one run in its one row left as a record. In that trace the job is
-pushed at step 9, the walk takes its ``ROW_END`` about ten cycles after the
-run is offered and its marker about twelve cycles later, after the final
-pass, and the record and marker need four more cycles each through the
-statistics unit. Depth 42 therefore checks the sums of one-row jobs, with and
-without runs and in either connectivity, and the flags of jobs cut by a read
-error. The row bound is checked on rows 0 and 1 and the stall bound on every
-cycle to step 39. A job with a union ends its marker at about step 58, so
-conservation across a union, a gather and a forwarded read-modify-write is
-checked at the marker only by the deep task and the simulation below. Within
-depth 38 the ledger task follows the walk through unions and chains of
-several runs in rows 0 and 1, but it does not see the gathers and forwarding
-in the statistics unit.
+The run times of sums, ledger and progress were taken on commit ``669508e``
+(``make -j3`` of the tasks' ``formal-`` targets, three at a time), those of
+reach, deep and reachdeep on commit ``9a7227c``, with a load average of 35 to
+50 on eight cores from other jobs. The cover tasks leave the assertion logic
+out and look for their covers only from step 36 (reach) or 50 (reachdeep)
+on, to save time. A reach run without that limit found a read-error marker
+leaving at step 21 and union work at a row end at step 35. The label pool
+fill takes the first nine cycles. At step 41 the reach task finds the marker
+of an error-free job whose one run in its one row left as a record. In that
+trace the job is pushed at step 9, the walk takes its ``ROW_END`` about ten
+cycles after the run is offered and its marker about twelve cycles later,
+after the final pass, and the record and marker need four more cycles each
+through the statistics unit. Depth 42 therefore checks the sums of one-row
+jobs, with and without runs and in either connectivity, and the flags of
+jobs cut by a read error. The row bound is checked on rows 0 and 1 and the
+stall bound on every cycle to step 39. A job with a union ends its marker at
+about step 58, so conservation across a union, a gather and a forwarded
+read-modify-write is checked at the marker only by the simulation below. The
+deep task, which would check it, and the reachdeep task, which would show
+such a job, run with ``make formal-extra`` and fail by time-out. Within depth 38 the ledger task follows the walk through unions and
+chains of several runs in rows 0 and 1, but it does not see the gathers and
+forwarding in the statistics unit.
 
 We tried two ways to go further. abc pdr on the progress task, for an
 unbounded proof, reached frame 21 within the 600-second time-out without
