@@ -928,7 +928,11 @@ reachdeep  smtbmc yices      60     over 600 s    undecided at step 52
 The run times of sums, ledger and progress were taken on commit ``669508e``
 (``make -j3`` of the tasks' ``formal-`` targets, three at a time), those of
 reach, deep and reachdeep on commit ``9a7227c``, with a load average of 35 to
-50 on eight cores from other jobs. The cover tasks leave the assertion logic
+50 on eight cores from other jobs. Run together (``make -j4`` of the four
+tasks of the target on commit ``dee1c37``, load average 55 to 60), they
+passed in 335 s (sums), 269 s (ledger), 319 s (progress) and 380 s (reach),
+so a heavily loaded machine leaves them about four minutes below the
+time-out. The cover tasks leave the assertion logic
 out and look for their covers only from step 36 (reach) or 50 (reachdeep)
 on, to save time. A reach run without that limit found a read-error marker
 leaving at step 21 and union work at a row end at step 35. The label pool
