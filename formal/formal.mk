@@ -17,7 +17,8 @@ FORMAL_EXTRA_RUNS += csw_joint.deep
 # And the private job run to depth 18 and the private ledger at 3 bits, which pass
 # but too close to the time-out.
 FORMAL_EXTRA_RUNS += csw_private.deep csw_private.ledgerwide
-# And the union-find sums to depth 60 with its cover, deep enough for a job with a union.
+# And the union-find sums and cover at depth 60, deep enough for a job with a union,
+# which do not finish.
 FORMAL_EXTRA_RUNS += csw_ccl_uf.deep csw_ccl_uf.reachdeep
 
 .PHONY: formal formal-extra formal-%
