@@ -11,6 +11,11 @@ FORMAL_RUNS += $(FORMAL_RUNS_JOINT) $(FORMAL_RUNS_FETCH)
 FORMAL_RUNS_CCL_LABELS := csw_ccl_labels.logs csw_ccl_labels.pool csw_ccl_labels.replay csw_ccl_labels.roots \
   csw_ccl_labels.own csw_ccl_labels.parents csw_ccl_labels.reach
 FORMAL_RUNS += $(FORMAL_RUNS_CCL_LABELS)
+FORMAL_RUNS_CCL_UF := csw_ccl_uf.sums csw_ccl_uf.ledger csw_ccl_uf.progress csw_ccl_uf.reach
+FORMAL_RUNS += $(FORMAL_RUNS_CCL_UF)
+# The open-class stack keeps its top entry in flops, at 16 entries of one-bit labels.
+FORMAL_RUNS_CCL_STACK := csw_ccl_walk_stack.cached csw_ccl_walk_stack.data csw_ccl_walk_stack.reach
+FORMAL_RUNS += $(FORMAL_RUNS_CCL_STACK)
 # Outside the target: runs that did not finish within their time-out.
 FORMAL_EXTRA_RUNS := csw_conflict.ledger csw_conflict.queues
 # Also outside: the joint run deep enough for a clamp, which does not finish.
@@ -18,6 +23,9 @@ FORMAL_EXTRA_RUNS += csw_joint.deep
 # And the private job run to depth 18 and the private ledger at 3 bits, which pass
 # but too close to the time-out.
 FORMAL_EXTRA_RUNS += csw_private.deep csw_private.ledgerwide
+# And the union-find sums and cover at depth 60, deep enough for a job with a union,
+# which do not finish.
+FORMAL_EXTRA_RUNS += csw_ccl_uf.deep csw_ccl_uf.reachdeep
 
 .PHONY: formal formal-extra formal-%
 
@@ -100,6 +108,12 @@ FORMAL_SIM_TESTS += formal-sim-joint formal-sim-fetch
 FORMAL_SIM_CCL_LABELS := rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v rtl/csw_ccl_labels_pool.v \
   rtl/csw_ccl_labels.v formal/csw_ccl_labels_formal.sv formal/csw_ccl_labels_sim_tb.sv
 FORMAL_SIM_TESTS += formal-sim-ccl-labels
+FORMAL_SIM_CCL_UF := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v \
+  rtl/common/csw_ram_1rw.v rtl/csw_ccl_walk_queue.v rtl/csw_ccl_walk_stack.v \
+  rtl/csw_ccl_walk_look.v rtl/csw_ccl_walk.v rtl/csw_ccl_labels_pool.v rtl/csw_ccl_labels.v \
+  rtl/csw_ccl_stats_terms.v rtl/csw_ccl_stats.v formal/csw_formal_hold.sv \
+  formal/csw_ccl_uf_formal.sv formal/csw_ccl_uf_sim_stream.sv formal/csw_ccl_uf_sim_tb.sv
+FORMAL_SIM_TESTS += formal-sim-ccl-uf
 
 TESTS += $(FORMAL_SIM_TESTS)
 
@@ -131,3 +145,6 @@ test-formal-sim-joint:
 
 test-formal-sim-ccl-labels:
 	@dv/scripts/run_sim.sh formal-sim-ccl-labels $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_CCL_LABELS)
+
+test-formal-sim-ccl-uf:
+	@dv/scripts/run_sim.sh formal-sim-ccl-uf $(LOG_DIR) $(FORMAL_SIM_SEED) tb $(FORMAL_SIM_CCL_UF)

@@ -234,7 +234,7 @@ no wait for the stack RAM. We can show that the case cannot occur:
   entries at most two cycles before, so it still holds two or more, and the
   reads issued meanwhile bring n back to three.
 
-``make prove-ccl-walk-stack`` proves this with SymbiYosys (PDR, unbounded)
+The ``csw_ccl_walk_stack`` tasks of ``make formal`` prove this with SymbiYosys (PDR, unbounded)
 on ``csw_ccl_walk_stack`` at 16 entries of one-bit labels, with one free
 operation a cycle, pops and marks only on a stack that holds an entry, no
 push into a full stack, and no wait for the top: the depth matches a

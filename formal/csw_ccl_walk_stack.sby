@@ -9,7 +9,7 @@ data: mode prove
 reach: mode cover
 reach: depth 24
 multiclock off
-timeout 1200
+timeout 600
 
 [engines]
 cached: abc pdr
@@ -27,4 +27,4 @@ opt -fast
 [files]
 rtl/common/csw_ram_1r1w.v
 rtl/csw_ccl_walk_stack.v
-dv/units/ccl_uf/csw_ccl_walk_stack_formal.sv
+formal/csw_ccl_walk_stack_formal.sv
