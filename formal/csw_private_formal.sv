@@ -330,6 +330,12 @@ module csw_private_formal #(
   wire [BALANCE_WIDTH-1:0] lane_flush_out [0:LANES-1];
   wire [BALANCE_WIDTH-1:0] lane_crossed_out [0:LANES-1];
 
+  // The lane keeps no op fields at stage 5, so they are taken from the unit pipeline.
+  wire [LANES-1:0] lane_pixel5;
+  wire [LANES-1:0] lane_flush5;
+  wire [LANES-1:0] lane_half5;
+  wire [WORD_INDEX_WIDTH-1:0] lane_word5[0:LANES-1];
+
   genvar lane;
   genvar bin;
   genvar step;
@@ -354,28 +360,29 @@ module csw_private_formal #(
         assign stage_half[step] = dut.bin_reg[step][lane*BIN_INDEX_WIDTH];
       end
 
+      assign lane_pixel5[lane] = stage_pixel[4];
+      assign lane_flush5[lane] = stage_flush[4];
+      assign lane_half5[lane] = stage_half[4];
+      assign lane_word5[lane] = stage_word[4];
+
       // the lane stages follow the unit stages
       assign lane_aligned[lane] =
           dut.g_lane[lane].u_lane.pixel1_reg == stage_pixel[0] &&
           dut.g_lane[lane].u_lane.pixel2_reg == stage_pixel[1] &&
           dut.g_lane[lane].u_lane.pixel3_reg == stage_pixel[2] &&
           dut.g_lane[lane].u_lane.pixel4_reg == stage_pixel[3] &&
-          dut.g_lane[lane].u_lane.pixel5_reg == stage_pixel[4] &&
           dut.g_lane[lane].u_lane.flush1_reg == stage_flush[0] &&
           dut.g_lane[lane].u_lane.flush2_reg == stage_flush[1] &&
           dut.g_lane[lane].u_lane.flush3_reg == stage_flush[2] &&
           dut.g_lane[lane].u_lane.flush4_reg == stage_flush[3] &&
-          dut.g_lane[lane].u_lane.flush5_reg == stage_flush[4] &&
           (!stage_pixel[0] && !stage_flush[0] || dut.g_lane[lane].u_lane.word1_reg == stage_word[0]) &&
           (!stage_pixel[1] && !stage_flush[1] || dut.g_lane[lane].u_lane.word2_reg == stage_word[1]) &&
           (!stage_pixel[2] && !stage_flush[2] || dut.g_lane[lane].u_lane.word3_reg == stage_word[2]) &&
           (!stage_pixel[3] && !stage_flush[3] || dut.g_lane[lane].u_lane.word4_reg == stage_word[3]) &&
-          (!stage_pixel[4] && !stage_flush[4] || dut.g_lane[lane].u_lane.word5_reg == stage_word[4]) &&
           (!stage_pixel[0] || dut.g_lane[lane].u_lane.half1_reg == stage_half[0]) &&
           (!stage_pixel[1] || dut.g_lane[lane].u_lane.half2_reg == stage_half[1]) &&
           (!stage_pixel[2] || dut.g_lane[lane].u_lane.half3_reg == stage_half[2]) &&
           (!stage_pixel[3] || dut.g_lane[lane].u_lane.half4_reg == stage_half[3]) &&
-          (!stage_pixel[4] || dut.g_lane[lane].u_lane.half5_reg == stage_half[4]) &&
           (!stage_pixel[0] || dut.g_lane[lane].u_lane.weight1_reg ==
               dut.weight_reg[0][lane*WEIGHT_WIDTH+:WEIGHT_WIDTH]) &&
           (!stage_pixel[1] || dut.g_lane[lane].u_lane.weight2_reg ==
@@ -389,7 +396,6 @@ module csw_private_formal #(
           !dut.g_lane[lane].u_lane.pixel2_reg && !dut.g_lane[lane].u_lane.flush2_reg &&
           !dut.g_lane[lane].u_lane.pixel3_reg && !dut.g_lane[lane].u_lane.flush3_reg &&
           !dut.g_lane[lane].u_lane.pixel4_reg && !dut.g_lane[lane].u_lane.flush4_reg &&
-          !dut.g_lane[lane].u_lane.pixel5_reg && !dut.g_lane[lane].u_lane.flush5_reg &&
           !dut.g_lane[lane].u_lane.crossed3_reg && !dut.g_lane[lane].u_lane.crossed4_reg &&
           !dut.g_lane[lane].u_lane.crossed5_reg;
 
@@ -423,7 +429,7 @@ module csw_private_formal #(
       wire crossed4_hit = dut.g_lane[lane].u_lane.crossed4_reg &&
           {dut.g_lane[lane].u_lane.word4_reg, dut.g_lane[lane].u_lane.half4_reg} == watch_bin;
       wire crossed5_hit = dut.g_lane[lane].u_lane.crossed5_reg &&
-          {dut.g_lane[lane].u_lane.word5_reg, dut.g_lane[lane].u_lane.half5_reg} == watch_bin;
+          {stage_word[4], stage_half[4]} == watch_bin;
       reg [2*VALUE_WIDTH-1:0] watch_effective;
       integer watch_index;
 
@@ -460,13 +466,13 @@ module csw_private_formal #(
       wire [WORD_INDEX_WIDTH-1:0] word1 = dut.g_lane[lane].u_lane.word1_reg;
       wire [WORD_INDEX_WIDTH-1:0] word2 = dut.g_lane[lane].u_lane.word2_reg;
       wire [WORD_INDEX_WIDTH-1:0] word4 = dut.g_lane[lane].u_lane.word4_reg;
-      wire [WORD_INDEX_WIDTH-1:0] word5 = dut.g_lane[lane].u_lane.word5_reg;
+      wire [WORD_INDEX_WIDTH-1:0] word5 = stage_word[4];
       wire pixel4 = dut.g_lane[lane].u_lane.pixel4_reg;
-      wire pixel5 = dut.g_lane[lane].u_lane.pixel5_reg;
+      wire pixel5 = stage_pixel[4];
       wire flush4 = dut.g_lane[lane].u_lane.flush4_reg;
-      wire flush5 = dut.g_lane[lane].u_lane.flush5_reg;
+      wire flush5 = stage_flush[4];
       wire half4 = dut.g_lane[lane].u_lane.half4_reg;
-      wire half5 = dut.g_lane[lane].u_lane.half5_reg;
+      wire half5 = stage_half[4];
       wire [VALUE_WIDTH-1:0] value4 = dut.g_lane[lane].u_lane.value4_reg;
       wire [VALUE_WIDTH-1:0] value5 = dut.g_lane[lane].u_lane.value5_reg;
       wire [2*VALUE_WIDTH-1:0] read1 = dut.g_lane[lane].u_lane.u_ram.g_flops.read_reg;
@@ -533,7 +539,7 @@ module csw_private_formal #(
       assign lane_range_ok[lane] = (&word_range_ok) &&
           (!dut.g_lane[lane].u_lane.pixel3_reg || kept_range(dut.g_lane[lane].u_lane.value3_reg)) &&
           (!dut.g_lane[lane].u_lane.pixel4_reg || kept_range(dut.g_lane[lane].u_lane.value4_reg)) &&
-          (!dut.g_lane[lane].u_lane.pixel5_reg || kept_range(dut.g_lane[lane].u_lane.value5_reg));
+          (!stage_pixel[4] || kept_range(dut.g_lane[lane].u_lane.value5_reg));
       assign lane_flush_range_ok[lane] = !dut.g_lane[lane].u_lane.flush3_reg ||
           (kept_range(dut.g_lane[lane].u_lane.flush_low3_reg) &&
            kept_range(dut.g_lane[lane].u_lane.flush_high3_reg));
@@ -800,23 +806,22 @@ module csw_private_formal #(
           (dut.g_lane[lane].u_lane.pixel3_reg || dut.g_lane[lane].u_lane.flush3_reg);
       wire       hit4 = dut.g_lane[lane].u_lane.word4_reg == word2 &&
           (dut.g_lane[lane].u_lane.pixel4_reg || dut.g_lane[lane].u_lane.flush4_reg);
-      wire       hit5 = dut.g_lane[lane].u_lane.word5_reg == word2 &&
-          (dut.g_lane[lane].u_lane.pixel5_reg || dut.g_lane[lane].u_lane.flush5_reg);
+      wire       hit5 = lane_word5[lane] == word2 && (lane_pixel5[lane] || lane_flush5[lane]);
 
       // pixel op behind a word flush: it starts again from 0
       wire after_flush1 = pixel2 && hit3 && dut.g_lane[lane].u_lane.flush3_reg;
       wire after_flush2 = pixel2 && !hit3 && hit4 && dut.g_lane[lane].u_lane.flush4_reg;
-      wire after_flush3 = pixel2 && !hit3 && !hit4 && hit5 && dut.g_lane[lane].u_lane.flush5_reg;
+      wire after_flush3 = pixel2 && !hit3 && !hit4 && hit5 && lane_flush5[lane];
 
       // word flush behind a pixel op: it takes the value the pixel op wrote
       wire before_flush1 = flush2 && hit3 && dut.g_lane[lane].u_lane.pixel3_reg;
       wire before_flush2 = flush2 && !hit3 && hit4 && dut.g_lane[lane].u_lane.pixel4_reg;
-      wire before_flush3 = flush2 && !hit3 && !hit4 && hit5 && dut.g_lane[lane].u_lane.pixel5_reg;
+      wire before_flush3 = flush2 && !hit3 && !hit4 && hit5 && lane_pixel5[lane];
       wire [VALUE_WIDTH-1:0] read3 = dut.g_lane[lane].u_lane.half3_reg ?
           dut.g_lane[lane].u_lane.current_high : dut.g_lane[lane].u_lane.current_low;
       wire [VALUE_WIDTH-1:0] read4 = dut.g_lane[lane].u_lane.half4_reg ?
           dut.g_lane[lane].u_lane.current_high : dut.g_lane[lane].u_lane.current_low;
-      wire [VALUE_WIDTH-1:0] read5 = dut.g_lane[lane].u_lane.half5_reg ?
+      wire [VALUE_WIDTH-1:0] read5 = lane_half5[lane] ?
           dut.g_lane[lane].u_lane.current_high : dut.g_lane[lane].u_lane.current_low;
 
       assert_race_flush_pixel : assert property (@(posedge clk) !CHECK_LANES || !checking ||
@@ -834,7 +839,7 @@ module csw_private_formal #(
       wire sweep_near = (sweep_stage_reg[0] && dut.g_lane[lane].u_lane.word1_reg == word2) ||
           (sweep_stage_reg[2] && dut.g_lane[lane].u_lane.word3_reg == word2) ||
           (sweep_stage_reg[3] && dut.g_lane[lane].u_lane.word4_reg == word2) ||
-          (sweep_stage_reg[4] && dut.g_lane[lane].u_lane.word5_reg == word2);
+          (sweep_stage_reg[4] && lane_word5[lane] == word2);
 
       assign race_seen[lane] = crossing2 && sweep_near;
       assign hot_crossing[lane] = crossing2 && (dut.sweep_remaining_reg != {WORDS{1'b0}});

@@ -37,6 +37,18 @@ module csw_private_lane #(
   localparam THRESHOLD_BIT = PRIV_THRESHOLD_LOG2;
   localparam [VALUE_WIDTH-1:0] NEGATIVE_LIMIT = {VALUE_WIDTH{1'b1}} << THRESHOLD_BIT;  // -2^T
 
+  // FORWARDING SOURCES, ONE-HOT
+  localparam SOURCES = 4;
+  localparam SOURCE_STAGE3 = 0;
+  localparam SOURCE_STAGE4 = 1;
+  localparam SOURCE_STAGE5 = 2;
+  localparam SOURCE_RAM = 3;
+  localparam [SOURCES-1:0] SELECT_ZERO = {SOURCES{1'b0}};
+  localparam [SOURCES-1:0] SELECT_STAGE3 = 1 << SOURCE_STAGE3;
+  localparam [SOURCES-1:0] SELECT_STAGE4 = 1 << SOURCE_STAGE4;
+  localparam [SOURCES-1:0] SELECT_STAGE5 = 1 << SOURCE_STAGE5;
+  localparam [SOURCES-1:0] SELECT_RAM = 1 << SOURCE_RAM;
+
   // STAGE REGISTERS
   reg                         pixel1_reg;
   reg                         flush1_reg;
@@ -68,10 +80,6 @@ module csw_private_lane #(
   reg                         crossed4_reg;
   reg  [     VALUE_WIDTH-1:0] crossed_value4_reg;
 
-  reg                         pixel5_reg;
-  reg                         flush5_reg;
-  reg  [WORD_INDEX_WIDTH-1:0] word5_reg;
-  reg                         half5_reg;
   reg  [     VALUE_WIDTH-1:0] value5_reg;
   reg                         crossed5_reg;
   reg  [     VALUE_WIDTH-1:0] crossed_value5_reg;
@@ -106,50 +114,67 @@ module csw_private_lane #(
       .wr_mask(write_mask)
   );
 
-  // FORWARDING AT STAGE 2
+  // FORWARDING SELECTS
   // Stages 3 to 5 hold every write that the RAM read of stage 2 missed. The
   // youngest write of a half wins, and a word flush wrote 0 to both halves.
-  wire                   word3_hit = word3_reg == word2_reg;
-  wire                   word4_hit = word4_reg == word2_reg;
-  wire                   word5_hit = word5_reg == word2_reg;
-  reg  [VALUE_WIDTH-1:0] current_low;
-  reg  [VALUE_WIDTH-1:0] current_high;
+  // The word compares are made a cycle early, against the ops at stages 2 to 4
+  // that will stand at stages 3 to 5 beside it, so only registered selects sit
+  // in front of the add.
+  wire               word3_hit = word2_reg == word1_reg;
+  wire               word4_hit = word3_reg == word1_reg;
+  wire               word5_hit = word4_reg == word1_reg;
+  reg  [SOURCES-1:0] low_select_next;
+  reg  [SOURCES-1:0] high_select_next;
+  reg  [SOURCES-1:0] low_select_reg;
+  reg  [SOURCES-1:0] high_select_reg;
 
   always @(*) begin
-    if (flush3_reg && word3_hit) begin
-      current_low = {VALUE_WIDTH{1'b0}};
-    end else if (pixel3_reg && word3_hit && !half3_reg) begin
-      current_low = value3_reg;
-    end else if (flush4_reg && word4_hit) begin
-      current_low = {VALUE_WIDTH{1'b0}};
-    end else if (pixel4_reg && word4_hit && !half4_reg) begin
-      current_low = value4_reg;
-    end else if (flush5_reg && word5_hit) begin
-      current_low = {VALUE_WIDTH{1'b0}};
-    end else if (pixel5_reg && word5_hit && !half5_reg) begin
-      current_low = value5_reg;
+    if (flush2_reg && word3_hit) begin
+      low_select_next = SELECT_ZERO;
+    end else if (pixel2_reg && word3_hit && !half2_reg) begin
+      low_select_next = SELECT_STAGE3;
+    end else if (flush3_reg && word4_hit) begin
+      low_select_next = SELECT_ZERO;
+    end else if (pixel3_reg && word4_hit && !half3_reg) begin
+      low_select_next = SELECT_STAGE4;
+    end else if (flush4_reg && word5_hit) begin
+      low_select_next = SELECT_ZERO;
+    end else if (pixel4_reg && word5_hit && !half4_reg) begin
+      low_select_next = SELECT_STAGE5;
     end else begin
-      current_low = read_data[VALUE_WIDTH-1:0];
+      low_select_next = SELECT_RAM;
     end
   end
 
   always @(*) begin
-    if (flush3_reg && word3_hit) begin
-      current_high = {VALUE_WIDTH{1'b0}};
-    end else if (pixel3_reg && word3_hit && half3_reg) begin
-      current_high = value3_reg;
-    end else if (flush4_reg && word4_hit) begin
-      current_high = {VALUE_WIDTH{1'b0}};
-    end else if (pixel4_reg && word4_hit && half4_reg) begin
-      current_high = value4_reg;
-    end else if (flush5_reg && word5_hit) begin
-      current_high = {VALUE_WIDTH{1'b0}};
-    end else if (pixel5_reg && word5_hit && half5_reg) begin
-      current_high = value5_reg;
+    if (flush2_reg && word3_hit) begin
+      high_select_next = SELECT_ZERO;
+    end else if (pixel2_reg && word3_hit && half2_reg) begin
+      high_select_next = SELECT_STAGE3;
+    end else if (flush3_reg && word4_hit) begin
+      high_select_next = SELECT_ZERO;
+    end else if (pixel3_reg && word4_hit && half3_reg) begin
+      high_select_next = SELECT_STAGE4;
+    end else if (flush4_reg && word5_hit) begin
+      high_select_next = SELECT_ZERO;
+    end else if (pixel4_reg && word5_hit && half4_reg) begin
+      high_select_next = SELECT_STAGE5;
     end else begin
-      current_high = read_data[RAM_WIDTH-1:VALUE_WIDTH];
+      high_select_next = SELECT_RAM;
     end
   end
+
+  // FORWARDING AT STAGE 2
+  wire [VALUE_WIDTH-1:0] current_low =
+      ({VALUE_WIDTH{low_select_reg[SOURCE_STAGE3]}} & value3_reg) |
+      ({VALUE_WIDTH{low_select_reg[SOURCE_STAGE4]}} & value4_reg) |
+      ({VALUE_WIDTH{low_select_reg[SOURCE_STAGE5]}} & value5_reg) |
+      ({VALUE_WIDTH{low_select_reg[SOURCE_RAM]}} & read_data[VALUE_WIDTH-1:0]);
+  wire [VALUE_WIDTH-1:0] current_high =
+      ({VALUE_WIDTH{high_select_reg[SOURCE_STAGE3]}} & value3_reg) |
+      ({VALUE_WIDTH{high_select_reg[SOURCE_STAGE4]}} & value4_reg) |
+      ({VALUE_WIDTH{high_select_reg[SOURCE_STAGE5]}} & value5_reg) |
+      ({VALUE_WIDTH{high_select_reg[SOURCE_RAM]}} & read_data[RAM_WIDTH-1:VALUE_WIDTH]);
 
   wire [VALUE_WIDTH-1:0] current = half2_reg ? current_high : current_low;
 
@@ -175,33 +200,33 @@ module csw_private_lane #(
   // CONTROL
   always @(posedge clk) begin
     if (!rst_n) begin
-      pixel1_reg   <= 1'b0;
-      flush1_reg   <= 1'b0;
-      pixel2_reg   <= 1'b0;
-      flush2_reg   <= 1'b0;
-      pixel3_reg   <= 1'b0;
-      flush3_reg   <= 1'b0;
+      pixel1_reg <= 1'b0;
+      flush1_reg <= 1'b0;
+      pixel2_reg <= 1'b0;
+      flush2_reg <= 1'b0;
+      pixel3_reg <= 1'b0;
+      flush3_reg <= 1'b0;
       crossed3_reg <= 1'b0;
-      pixel4_reg   <= 1'b0;
-      flush4_reg   <= 1'b0;
+      pixel4_reg <= 1'b0;
+      flush4_reg <= 1'b0;
       crossed4_reg <= 1'b0;
-      pixel5_reg   <= 1'b0;
-      flush5_reg   <= 1'b0;
       crossed5_reg <= 1'b0;
+      low_select_reg <= SELECT_RAM;
+      high_select_reg <= SELECT_RAM;
     end else begin
-      pixel1_reg   <= issue_pixel;
-      flush1_reg   <= issue_flush;
-      pixel2_reg   <= pixel1_reg;
-      flush2_reg   <= flush1_reg;
-      pixel3_reg   <= pixel2_reg;
-      flush3_reg   <= flush2_reg;
+      pixel1_reg <= issue_pixel;
+      flush1_reg <= issue_flush;
+      pixel2_reg <= pixel1_reg;
+      flush2_reg <= flush1_reg;
+      pixel3_reg <= pixel2_reg;
+      flush3_reg <= flush2_reg;
       crossed3_reg <= pixel2_reg && crossed;
-      pixel4_reg   <= pixel3_reg;
-      flush4_reg   <= flush3_reg;
+      pixel4_reg <= pixel3_reg;
+      flush4_reg <= flush3_reg;
       crossed4_reg <= crossed3_reg;
-      pixel5_reg   <= pixel4_reg;
-      flush5_reg   <= flush4_reg;
       crossed5_reg <= crossed4_reg;
+      low_select_reg <= low_select_next;
+      high_select_reg <= high_select_next;
     end
   end
 
@@ -223,8 +248,6 @@ module csw_private_lane #(
     half4_reg <= half3_reg;
     value4_reg <= value3_reg;
     crossed_value4_reg <= crossed_value3_reg;
-    word5_reg <= word4_reg;
-    half5_reg <= half4_reg;
     value5_reg <= value4_reg;
     crossed_value5_reg <= crossed_value4_reg;
   end
