@@ -17,6 +17,12 @@ which holds the fetch change and the first private one, and the csw_private
 layouts, whole-design synthesis and gate-level runs again on ``48518f1``,
 the RTL of the release.
 
+After the release, csw_private moved its forwarding compares one stage
+earlier to restore the small build's margin (commit ``af8a5f3``), with no
+change at its ports. The whole-design synthesis and the csw_private unit
+synthesis and layouts were repeated on that commit. The gate-level runs
+were not.
+
 Constraints
 -----------
 
@@ -91,10 +97,12 @@ csw_private differ from the runs of commit ``9b7a6eb``, which gave 779.4 ps
 and 6,933 cells (``csw_fetch.large``), 790.3 ps and 4,139 cells
 (``csw_fetch.small``), 817.2 ps and 43,283 cells (``csw_private.large``)
 and 848.7 ps and 33,341 cells (``csw_private.small``). The two csw_private
-rows come from ``make pnr-csw_private.large`` and ``make pnr-csw_private.small``
-on commit ``48518f1``, which moved the lane's test for -2^22 onto the add's
-operands. On commit ``84abbf8`` they gave 794.2 ps and 43,442 cells (large)
-and 827.0 ps and 34,012 cells (small).
+rows come from ``make pnr-csw_private.large`` and
+``make pnr-csw_private.small``, run in one call of ``make pnr`` on commit
+``af8a5f3``, which moved the lane's forwarding compares one stage
+earlier. On commit ``48518f1`` they gave 800.4 ps and 43,542 cells (large)
+and 805.8 ps and 33,487 cells (small), and on commit ``84abbf8`` 794.2 ps and
+43,442 cells (large) and 827.0 ps and 34,012 cells (small).
 
 ===============================  ===========  =======  ======
 Run                              Worst slack  Cells    Macros
@@ -105,8 +113,8 @@ Run                              Worst slack  Cells    Macros
 ``csw_fetch.small``              777.3        4,201    0
 ``csw_index.large``              1,139.0      28,580   0
 ``csw_index.small``              1,193.8      10,923   0
-``csw_private.large``            800.4        43,542   16
-``csw_private.small``            805.8        33,487   0
+``csw_private.large``            823.0        41,082   16
+``csw_private.small``            858.6        33,251   0
 ``csw_conflict.large``           1,037.0      83,690   0
 ``csw_conflict.small``           1,140.6      17,611   0
 ``csw_bins.large``               1,250.1      25,833   64
@@ -120,22 +128,42 @@ Run                              Worst slack  Cells    Macros
 Whole design
 ------------
 
-On commit ``48518f1`` both builds meet 2,604 ps at the slow corner, before
+On commit ``af8a5f3`` both builds meet 2,604 ps at the slow corner, before
 any buffering by the layout. Both rows come from one call of ``make synth``.
 
 ======  ===========  ==============  =======  ======  ================
 Build   Worst slack  Total negative  Cells    Macros  Measured by
 ======  ===========  ==============  =======  ======  ================
-large   1,000.8      0               237,697  80      ``make synth``
-small   70.3         0               111,456  16      ``make synth``
+large   1,081.8      0               242,381  80      ``make synth``
+small   222.8        0               111,333  16      ``make synth``
 ======  ===========  ==============  =======  ======  ================
 
 The 80 macros of the large build are 64 for the shared bins and 16 for the
-private bins. The worst large paths start at ``m_axi_awready`` and
-``m_axi_arready`` and carry the 30% input budget of the SDC. The worst small
-path is the private lane's add stage (``word2_reg`` to ``value3_reg``, 40
-cells): the forwarding compare, the select of the stored value and the
-24-bit add, which synthesis built there as a chain of full adders.
+private bins. The worst large paths start at ``m_axi_awready`` and carry the
+30% input budget of the SDC. The worst small paths are spread over four
+units (from ``endpoints.rpt``):
+
+============  ==========================  =================================  ===========
+Unit          From                        To                                 Worst slack
+============  ==========================  =================================  ===========
+csw_bins      ``add_take_ram_reg``        ``add_take_limit_reg``             222.8
+csw_fetch     ``u_align.ptr_reg``         ``u_align.pixels_left_reg``        234.6
+csw_regs      ``u_check.pass_reg``        ``u_check.accumulator_reg``        245.8
+csw_private   ``end_active_reg``          a lane's flop array read register  252.4
+csw_private   a lane's ``half2_reg``      the lane's ``value3_reg``          275.8
+============  ==========================  =================================  ===========
+
+On commit ``48518f1`` the same call gave 1,000.8 ps (237,697 cells) and
+70.3 ps (111,456 cells). The worst small path then was the private lane's add
+stage (``word2_reg`` to ``value3_reg``, 40 cells): the forwarding compare,
+the select of the stored value and the 24-bit add, which synthesis built
+there as a chain of full adders. Commit ``af8a5f3`` makes the word compares
+one stage earlier and registers the forwarding selects (see the csw_private
+notes). That takes the compares and the priority select, about 690 ps of
+the old path before its first full adder, out of the add stage. The lane's
+ports behave cycle for cycle as before, as the equivalence proof in the
+csw_private notes shows. The gate-level runs below have not been repeated
+on that commit.
 
 On commit ``84abbf8`` the small build missed the clock by 71.2 ps
 (total -2,537.7 ps, 111,352 cells), which failed ``make synth``. 69 of its
@@ -197,8 +225,8 @@ csw_fetch     large  417.09    86.55    728.43    19.30    0      0         prov
 csw_fetch     small  566.56    82.24    794.78    18.35    0      0         proved
 csw_index     large  1,015.90  80.42    1,428.70  18.31    0      0         proved
 csw_index     small  1,090.28  83.00    1,464.73  18.98    0      0         proved
-csw_private   large  257.67    39.56    647.09    12.93    0      0         proved
-csw_private   small  577.57    76.87    798.59    15.48    0      0         proved
+csw_private   large  319.35    42.81    686.02    12.44    0      0         proved
+csw_private   small  532.63    79.20    783.84    14.08    0      0         proved
 csw_conflict  large  440.93    83.18    1,177.36  18.48    0      0         proved
 csw_conflict  small  788.44    82.46    1,316.31  19.03    0      0         proved
 csw_out       large  351.04    73.69    690.93    16.79    0      0         proved
@@ -206,10 +234,13 @@ csw_out       small  631.40    63.14    829.60    17.73    0      0         prov
 ============  =====  ========  =======  ========  =======  =====  ========  ===========
 
 The two csw_private rows come from ``make pnr-csw_private.large`` and
-``make pnr-csw_private.small`` on commit ``48518f1``, which moved the lane's
-test for -2^22 onto the add's operands, and both passed. On commit
-``84abbf8`` they had passed with 465.34, 39.16, 748.56 and 12.84 ps (large)
-and 543.83, 77.25, 789.71 and 16.60 ps (small). Every other row here and the
+``make pnr-csw_private.small`` on commit ``af8a5f3``, which moved the lane's
+forwarding compares one stage earlier, run in one call of ``make pnr`` with
+two runs at once and two cores each, and both passed. On commit ``48518f1``
+they had passed with 257.67, 39.56, 647.09 and 12.93 ps (large) and 577.57,
+76.87, 798.59 and 15.48 ps (small), and on commit ``84abbf8`` with 465.34,
+39.16, 748.56 and 12.84 ps (large) and 543.83, 77.25, 789.71 and 16.60 ps
+(small). Every other row here and the
 first three rows of the shared bin table below come from one call of
 ``make pnr`` on commit ``84abbf8``, in a clean clone, with
 its defaults of four runs at once and two cores each. The 15 runs took

@@ -82,7 +82,7 @@ One op is issued a cycle and all lanes move in lockstep.
 Cycle  Work
 =====  ================================================================
 0      select the op, read the word in every lane, update the dirty vector
-1      RAM read in progress
+1      RAM read in progress, word compares for forwarding
 2      read data, forwarding per half, 24-bit add, threshold test
 3      RAM write, first adder-tree stage of a word flush
 4      second adder-tree stage
@@ -92,7 +92,11 @@ Cycle  Work
 * **Forwarding.** A read issued at cycle t misses the writes of the ops
   issued at t-1, t-2 and t-3, which sit in stages 3, 4 and 5 when the op
   reaches stage 2. Each half is taken from the youngest of those stages that
-  wrote it (a flush of the word gives 0), otherwise from the RAM.
+  wrote it (a flush of the word gives 0), otherwise from the RAM. The word
+  compares and this choice are made at stage 1, against the ops then at
+  stages 2 to 4, and held in a one-hot select register per half (stage 3,
+  4 or 5, RAM, or none for 0). At stage 2 only an AND-OR of registered
+  values stands before the add.
 * **Threshold.** A new value ``v`` is flushed when ``v >= 2^22`` or
   ``v <= -2^22``, so a stored value lies strictly between -2^22 and 2^22.
   The new value fits in 24 bits because the stored value is below 2^22 in
@@ -106,13 +110,42 @@ Cycle  Work
   the large build), and sent as one beat on lanes 0 and 1 with bins ``2w``
   and ``2w+1``.
 
-The unit synthesizes alone with its large-build parameters to 43,500 cells
-and 16 macros, with 800 ps of slack at 384 MHz at the slow corner before
-layout (33,500 cells and 806 ps in the small build). These figures come from
-the unit synthesis of ``make pnr-csw_private.large`` and
-``make pnr-csw_private.small`` on commit ``48518f1``. The worst
-paths run from ``upd_valid`` and ``upd_marker`` through the op select, and
-no path into the stage 3 registers of a lane is among the 200 worst.
+Timing
+------
+
+The stage 2 add is the longest path of a lane, and it must finish in one
+cycle, because an op that follows an op on its own bin at spacing 1 takes
+the sum of stage 3 at once. Synthesis of the whole small build built the add
+as a chain of full adders. With the word compares and the priority select
+still in front of it at stage 2, that path had 70.3 ps of slack
+(``make synth`` on commit ``48518f1``). We moved the compares to stage 1
+rather than split the add or keep it in carry-save form, which would have
+needed a resolved sum for the threshold test and for forwarding in the same
+cycle anyway. On commit ``af8a5f3`` the add stage has 275.8 ps of slack in
+the whole small build, and the build as a whole 222.8 ps (see the synthesis
+notes).
+
+The unit synthesizes alone with its large-build parameters to 41,082 cells
+and 16 macros, with 823.0 ps of slack at 384 MHz at the slow corner before
+layout (33,251 cells and 858.6 ps in the small build). These figures come
+from the unit synthesis of ``make pnr-csw_private.large`` and
+``make pnr-csw_private.small`` on commit ``af8a5f3``. The worst paths run
+from ``upd_valid`` and ``upd_marker`` through the op select, and no path
+into the stage 3 registers of a lane is among the 200 worst.
+
+Moving the compares keeps the lane's behaviour at its ports cycle for
+cycle. eqy proved the lane of commit ``af8a5f3`` equal to that of commit
+``48518f1`` at 256 and at 64 private bins, by induction to depth 8, with the
+register file of the large build compared at its pins. The stage fields,
+word compares and forwarded values were left unmatched, so that the new
+select registers are checked through the pipeline against the old
+compares, and every other register was matched by name. The harness of the
+private proofs now takes the stage 5 op fields, which the lane no longer
+keeps, from the unit pipeline. Its properties are unchanged. On commit
+``af8a5f3`` the nine private tasks and the two joint tasks of ``make formal``
+passed, and so did every unit and top-level test of Coswig-HIST but the known
+issue of the small spectral completion, and the five private mutant rows were
+killed.
 
 Ops
 ---
