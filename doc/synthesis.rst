@@ -130,6 +130,10 @@ Whole design
 
 On commit ``af8a5f3`` both builds meet 2,604 ps at the slow corner, before
 any buffering by the layout. Both rows come from one call of ``make synth``.
+On commit ``2804538``, which changed only documents,
+``make synth SYNTH_BUILDS=small`` and ``make synth SYNTH_BUILDS=large`` gave
+the same slack and cell counts, as synthesis gives the same netlist for the
+same inputs.
 
 ======  ===========  ==============  =======  ======  ================
 Build   Worst slack  Total negative  Cells    Macros  Measured by
