@@ -49,6 +49,7 @@ if [ -n "$(find "$dir" -maxdepth 1 -name '*.cpp' -size +3M)" ]; then
 fi
 built=0
 ${MAKE:-make} --no-print-directory -C "$dir" -f "V$top.mk" "${OPT_FLAGS[@]}" "V$top" >>"$log" 2>&1 && built=1
+echo "build took $SECONDS s" >>"$log"
 
 # CLEAN UP
 # A build folder holds about 250 MB of generated C++, objects and precompiled headers, and

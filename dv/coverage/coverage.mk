@@ -3,12 +3,13 @@ COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_COVER_WAIVERS := dv/coverage/cover_waivers.txt
 COV_LIMIT := 90
 
-# The CCL block's tests are left out, because the exclusions, cover waivers and
-# build names of the report hold the HIST RTL only.
-# The two top-level testbenches take longest to build, so a test of each starts first.
+# Every test of both blocks runs. The report counts the ccl- tests for Coswig-CCL and
+# the others for Coswig-HIST, and gates each block on its own tests.
+# The three top-level testbenches take longest to build, so a test of each starts first.
 # The lists are expanded late, because test fragments included after this one add to TESTS.
-COV_TESTS = $(filter-out ccl-%,$(TESTS))
-COV_FIRST = $(firstword $(filter top-large-%,$(TESTS))) $(firstword $(filter top-small-%,$(TESTS)))
+COV_TESTS = $(TESTS)
+COV_FIRST = $(firstword $(filter top-large-%,$(TESTS))) $(firstword $(filter top-small-%,$(TESTS))) \
+  $(filter ccl-measure-typical,$(TESTS))
 COV_ORDER = $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
 
 # The test targets run as in make test, with sim.sh in place of the simulator and

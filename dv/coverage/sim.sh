@@ -45,7 +45,9 @@ flock -u 9
 mkdir -p "$COV_DIR/data"
 data=$(mktemp "$COV_DIR/data/$label-XXXXXX.dat")
 echo "CSW_COVERAGE_DATA $data"
+start=$(date +%s)
 timeout "${COV_TIMEOUT:-900}" "$binary" +verilator+seed+"$seed" +verilator+coverage+file+"$data" "${run[@]}"
 status=$?
+echo "CSW_COVERAGE_RUN_SECONDS $(($(date +%s) - start))"
 [ $status -eq 124 ] && echo "time-out after ${COV_TIMEOUT:-900}s"
 exit $status
