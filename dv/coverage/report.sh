@@ -30,16 +30,16 @@ declare -A figure_title=([large]="Coswig-HIST large build" [small]="Coswig-HIST 
 for block in "${blocks[@]}"; do
   mkdir -p "$report/$block"
   : >"$report/$block/summary.txt"
+  : >"$report/$block/failures.txt"
   : >"$report/$block/tests.txt"
 done
 
-# Each line of a block's figures goes to the console and to its own summary.
+# Each block's figures and failures are kept apart, and printed block by block at the end.
 say() {
-  echo "$2" | tee -a "$report/$1/summary.txt"
+  echo "$2" >>"$report/$1/summary.txt"
 }
 fail() {
-  failures+=("${block_title[$1]}: $2")
-  echo "failed: $2" >>"$report/$1/summary.txt"
+  echo "$2" >>"$report/$1/failures.txt"
 }
 dat() {
   echo "$report/${block_of[$1]}/$1"
@@ -250,10 +250,25 @@ while IFS=$'\t' read -r point reason; do
     failures+=("cover point waiver $point names a point that was hit or does not exist")
 done <"$cover_waivers"
 
-echo "details in $report/hist and $report/ccl"
+# VERDICT
+status=0
+for block in "${blocks[@]}"; do
+  title=${block_title[$block]}
+  summary=$report/$block/summary.txt
+  if [ -s "$report/$block/failures.txt" ]; then
+    echo "$title coverage failed:" >>"$summary"
+    sed 's/^/  /' "$report/$block/failures.txt" >>"$summary"
+    status=1
+  else
+    echo "$title coverage passed" >>"$summary"
+  fi
+  cat "$summary"
+  echo "details in $report/$block"
+done
 if [ ${#failures[@]} -gt 0 ]; then
-  echo "coverage failed:"
+  echo "exclusion and waiver lists failed:"
   printf '  %s\n' "${failures[@]}"
-  exit 1
+  status=1
 fi
-echo "coverage passed"
+[ $status -eq 0 ] && echo "coverage passed" || echo "coverage failed"
+exit $status
