@@ -180,8 +180,8 @@ as ``CSW_COVER`` lines, because the simulator prints no covergroup report.
 The walk and label checkers hold cover properties for stack depths beyond the
 flop cache and of 16 or more, a pop right after a push, the touched flag
 moving down, chains with two or more losers, replay forwarding, a label freed
-and taken again in one row, overflow and rebuild. The CCL tests do not yet
-run in ``make coverage``, so these are not read back in CI.
+and taken again in one row, overflow and rebuild. ``make coverage`` reads
+every one of them back from the coverage database (see Coverage below).
 
 Targets
 -------
@@ -197,23 +197,37 @@ Mutants
 The block's 30 mutant rows (M36 to M65) run in ``make mutants``, see the
 mutant notes.
 
-Coverage outside CI
--------------------
+Coverage
+--------
 
-The CCL tests are not yet part of ``make coverage``. We ran them once by
-hand through the same Verilator flow (``SIM=dv/coverage/sim.sh`` as
-``make coverage`` sets it, every ``test-ccl-*`` target, merged as
-``dv/coverage/report.sh`` merges) on the tests of commit ``c18f5d4``. Every
-CCL test passed under Verilator. The CCL RTL reached 1,152 of its 1,155
-lines (99.7%) and 464 of its 465 branches (99.8%). The misses are the
-default arm of the walk's state case, which no reset or transition reaches,
-and the walk's register that holds a row-end request while the label unit is
-busy, which the label unit never is at a row end. Of the 235 cover points of
-the CCL benches and checkers, 12 were never hit: ten are covergroup crosses
-that cannot occur (a burst that would cross 256 bytes, a capacity outcome
-with no kept record), and two are walk cover properties (a stack top still
-being fetched, an allocation waiting for a label on its way through the free
-FIFO) that the stack refill and the free FIFO's bypass keep from occurring.
+``make coverage`` runs every ``ccl-`` test again under Verilator, unit and
+top level, as it does the HIST tests (see the coverage notes). The CCL block
+is gated on its own tests: at least 90% of the lines and 90% of the branches
+of the files its tests compile (``rtl/common`` and the fetch unit included),
+and every cover point of the CCL testbenches and checkers hit or waived.
+
+On commit ``9682bb3`` the 87 CCL tests, run by their test targets with the
+settings of ``make coverage`` and merged by its report script, all passed.
+The CCL RTL reached 1,439 of its 1,443 lines (99.7%) and 599 of its 600
+branches (99.8%). The misses are the default arm of the walk's state case,
+which no reset or transition reaches, the walk's register that holds a
+row-end request while the label unit is busy, which the label unit never is
+at a row end, and the default arm of the fetch unit's read address state
+case.
+
+Of the 235 cover points of the CCL benches and checkers, 223 were hit. The
+other 12 are the ones a run by hand on commit ``c18f5d4`` had also left:
+
+* ten covergroup crosses that cannot occur, six of write bursts that would
+  cross 256 bytes and four of a met or exceeded capacity with no kept
+  record. They are waived, each with its reason, in
+  ``dv/coverage/cover_waivers.txt``.
+* ``csw_ccl_walk_checker.stack_top_in_flight`` (a stack top still being
+  fetched) and ``csw_ccl_walk_checker.alloc_waits_for_label`` (an
+  allocation waiting for a label on its way through the free FIFO), which
+  the stack refill and the free FIFO's bypass keep from occurring in the
+  present tests. They are not waived, and the target fails on them until a
+  directed test hits each or the logic behind it is removed.
 
 Seed sweep outside CI
 ---------------------
@@ -238,7 +252,5 @@ folder per seed. ``make regress-ccl SEEDS=16 SEED_START=1001`` on commit
 Not run
 -------
 
-* Line and branch coverage of the CCL RTL and its cover points are not
-  checked in CI, and the figures above come from one run by hand.
 * There are no formal proofs of the CCL units.
 * No CCL netlist has been laid out, simulated or proved equal to the RTL.
