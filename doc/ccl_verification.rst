@@ -201,8 +201,8 @@ head, overflow, rebuild and the pool's discard of queued labels after a
 rebuild. The checkers count each one and print the counts as ``CSW_COVER``
 lines, and the unit notes of the walk and the label unit list the tests that
 reached each in the run of every CCL test on commit ``27b4b47``. Every one
-was reached. The CCL tests do not yet run in ``make coverage``, so these are
-not read back in CI.
+was reached. ``make coverage`` reads every one of them back from the
+coverage database (see Coverage below).
 
 Targets
 -------
@@ -218,26 +218,34 @@ Mutants
 The block's 30 mutant rows (M36 to M65) run in ``make mutants``, see the
 mutant notes.
 
-Coverage outside CI
--------------------
+Coverage
+--------
 
-The CCL tests are not yet part of ``make coverage``. We ran them once by
-hand through the same Verilator flow (``SIM=dv/coverage/sim.sh`` as
-``make coverage`` sets it, every ``test-ccl-*`` target, merged as
-``dv/coverage/report.sh`` merges) on the tests of commit ``c18f5d4``. Every
-CCL test passed under Verilator. The CCL RTL reached 1,152 of its 1,155
-lines (99.7%) and 464 of its 465 branches (99.8%). The misses are the
-default arm of the walk's state case, which no reset or transition reaches,
-and the walk's register that holds a row-end request while the label unit is
-busy, which the label unit never is at a row end. Of the 235 cover points of
-the CCL benches and checkers, 12 were never hit: ten are covergroup crosses
-that cannot occur (a burst that would cross 256 bytes, a capacity outcome
-with no kept record), and two are walk cover properties (a stack top still
-being fetched, an allocation waiting for a label on its way through the free
-FIFO). The first state cannot occur, which a proof shows, so the walk no
-longer waits for it and its checker asserts that it never occurs. The second
-is required by the overflow rule and is now reached by
-``ccl-uf-label-wait-*``. Both are explained in the walk's design notes.
+``make coverage`` runs every ``ccl-`` test again under Verilator, unit and
+top level, as it does the HIST tests (see the coverage notes). The CCL block
+is gated on its own tests: at least 90% of the lines and 90% of the branches
+of the files its tests compile (``rtl/common`` and the fetch unit included),
+and every cover point of the CCL testbenches and checkers hit or waived.
+
+On commit ``9682bb3`` the 87 CCL tests, run by their test targets with the
+settings of ``make coverage`` and merged by its report script, all passed.
+The CCL RTL reached 1,439 of its 1,443 lines (99.7%) and 599 of its 600
+branches (99.8%). The misses are the default arm of the walk's state case,
+which no reset or transition reaches, the walk's register that holds a
+row-end request while the label unit is busy, which the label unit never is
+at a row end, and the default arm of the fetch unit's read address state
+case.
+
+Of the 235 cover points counted on commit ``9682bb3``, ten are covergroup
+crosses that cannot occur, six of write bursts that would cross 256 bytes
+and four of a met or exceeded capacity with no kept record. They are waived,
+each with its reason, in ``dv/coverage/cover_waivers.txt``. Two walk cover
+points were never hit before the walk's notes settled them:
+``stack_top_in_flight`` (a stack top still being fetched) is a state that a
+proof shows cannot occur, so the walk no longer waits for it and its checker
+asserts ``stack_top_cached`` in its place, and ``alloc_waits_for_label`` (a
+fresh step waiting for a label on its way through the free FIFO) is required
+by the overflow rule and is reached by ``ccl-uf-label-wait-*``.
 
 Seed sweep outside CI
 ---------------------
@@ -262,10 +270,7 @@ folder per seed. ``make regress-ccl SEEDS=16 SEED_START=1001`` on commit
 Not run
 -------
 
-* Line and branch coverage of the CCL RTL and its cover points are not
-  checked in CI, and the figures above come from one run by hand.
-* ``make formal`` holds no proof of the CCL units. One proof stands outside
-  it: ``make prove-ccl-walk-stack`` shows that the walk's open-class stack
-  keeps its top entry in flops and returns the right entry, at 16 entries of
-  one-bit labels.
+* The CCL proofs of ``make formal`` are bounded or at small sizes, as the
+  formal notes state. Conservation of the record sums is proved for one-row
+  jobs only, and jobs with unions are checked in simulation.
 * No CCL netlist has been laid out, simulated or proved equal to the RTL.
