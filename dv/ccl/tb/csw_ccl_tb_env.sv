@@ -891,6 +891,317 @@ package csw_ccl_tb_env_pkg;
       next_tag = (next_tag % 255) + 1;
     endfunction
 
+    // CAPACITY CUT INSIDE A FOUR-RECORD BURST
+    // Bars three rows tall stand at every fourth column with a single pixel of the
+    // last row between each two, so every blob ends on the last row and leaves in
+    // the final pass. The single pixels are filtered. With awready high one cycle in
+    // 64 and wready always high, a burst cannot close while the one ahead waits for
+    // its address handshake, so the kept records gather in the open burst up to the
+    // end of their 256-byte block and records 8 to 11 leave as one burst. Capacities
+    // 10, 11 and 12 end on its second, third and fourth record.
+    function csw_ccl_mask_t bars_and_dots(int bars);
+      csw_ccl_mask_t fg = new[4 * bars * 3];
+      for (int k = 0; k < bars; k++) begin
+        for (int y = 0; y < 3; y++) fg[y*4*bars+4*k] = 1;
+        fg[2*4*bars+4*k+2] = 1;
+      end
+      return fg;
+    endfunction
+
+    // Output base on a 256-byte boundary, so that record 4m starts a block
+    function void place_on_block(csw_ccl_job job);
+      place_destination(job);
+      job.destination = (job.destination + BURST_BOUNDARY - 1) & ~longint'(BURST_BOUNDARY - 1);
+    endfunction
+
+    function csw_ccl_job copy_image(csw_ccl_job job, string name);
+      csw_ccl_job copy = new_job(job.format, job.connect8, job.width, job.height, name);
+      copy.source = job.source;
+      copy.stride = job.stride;
+      copy.value = job.value;
+      copy.lo = job.lo;
+      copy.hi = job.hi;
+      copy.min_area = job.min_area;
+      return copy;
+    endfunction
+
+    task test_capacity_burst();
+      int bars = 16;
+      int cut_first = 8;  // first record of the burst that is cut
+      int width = 4 * bars;
+      bit fg[];
+      fg = bars_and_dots(bars);
+      for (int round = 0; round < 2; round++) begin
+        csw_ccl_job jobs[$];
+        csw_ccl_job image;
+        // Fixed latencies first, then random latencies, read backpressure and
+        // write response gaps
+        axi.set_random(round);
+        axi.aw_ready_every = 64;
+        axi.w_ready_every = 1;
+        image = mask_job(round ? 3 : 0, round, width, 3, fg, "bars");
+        image.min_area = 2;
+        for (int capacity = cut_first + 1; capacity <= cut_first + 4; capacity++) begin
+          csw_ccl_job job;
+          if (capacity == cut_first + 1) begin
+            job = copy_image(image, "bursts uncut");
+          end else begin
+            job = copy_image(image, $sformatf(
+                             "cut after record %0d of a burst", capacity - cut_first));
+            job.capacity = 24'(capacity);
+          end
+          place_on_block(job);
+          jobs.push_back(job);
+        end
+        foreach (jobs[i]) run_burst_job(jobs[i], bars, cut_first);
+      end
+      axi.aw_ready_every = 0;
+      axi.w_ready_every = 0;
+      axi.set_random(1);
+    endtask
+
+    // One job alone, with every byte past its capacity watched on the bus and in memory
+    task run_burst_job(csw_ccl_job job, int bars, int cut_first);
+      longint unsigned guard_first;
+      longint unsigned guard_last;
+      bit [255:0] guard[longint unsigned];
+      int written;
+      int first;
+      bit cut = job.capacity < bars;
+      string shape = "";
+
+      written = cut ? int'(job.capacity) : bars;
+      guard_first = job.destination + longint'(written) * RECORD_BYTES;
+      guard_last = job.destination + longint'(bars + 4) * RECORD_BYTES - 1;
+      memory.fill_random(guard_first, guard_last);
+      for (
+          longint unsigned address = guard_first; address <= guard_last; address += BUS_BYTES
+      ) begin
+        guard[address] = memory.read_beat(address);
+      end
+      begin
+        csw_ccl_region_t region;
+        region.first  = guard_first;
+        region.last   = guard_last;
+        region.reason = {"the bytes past the capacity of ", job.describe()};
+        scoreboard.forbidden.push_back(region);
+      end
+      run_one(job);
+
+      // Model against the mask
+      if (job.model.found_count != 2 * bars || job.model.filtered_count != bars ||
+          job.model.written_count != written || job.model.capacity_flag != cut) begin
+        csw_log::error($sformatf(
+                           "the model gives found %0d filtered %0d written %0d capacity %0d for %s",
+                           job.model.found_count,
+                           job.model.filtered_count,
+                           job.model.written_count,
+                           job.model.capacity_flag,
+                           job.describe()
+                           ));
+      end
+
+      // Records in memory against the bars, and nothing past them
+      for (int k = 0; k < written; k++) begin
+        csw_ccl_blob_t bar;
+        logic [63:0] words[8];
+        bit [255:0] expected;
+        longint unsigned column = 4 * k;
+        bar.area = 3;
+        bar.xmin = column;
+        bar.xmax = column;
+        bar.ymin = 0;
+        bar.ymax = 2;
+        bar.sum_x = 3 * column;
+        bar.sum_y = 3;
+        bar.sum_x2 = 3 * column * column;
+        bar.sum_y2 = 5;
+        bar.sum_xy = 3 * column;
+        bar.sum_value = 0;
+        for (int y = 0; y < 3; y++) bar.sum_value += job.value[y*job.width+column];
+        csw_ccl_model::pack_record(bar, words);
+        for (int half = 0; half < 2; half++) begin
+          longint unsigned address = job.destination + k * RECORD_BYTES + half * BUS_BYTES;
+          for (int i = 0; i < 4; i++) expected[64*i+:64] = words[4*half+i];
+          if (memory.read_beat(address) != expected) begin
+            csw_log::error($sformatf(
+                               "record %0d half %0d of %s is %h, expected the bar at column %0d",
+                               k,
+                               half,
+                               job.describe(),
+                               memory.read_beat(address),
+                               column
+                               ));
+          end
+        end
+      end
+      foreach (guard[address]) begin
+        if (memory.read_beat(address) != guard[address]) begin
+          csw_log::error($sformatf("beat %h past the capacity of %s was written", address,
+                                   job.describe()));
+        end
+      end
+
+      // The burst that holds record cut_first starts there and, uncut, holds four
+      first = 0;
+      foreach (job.bursts[i]) begin
+        shape = {shape, $sformatf(" %0d", job.bursts[i])};
+        if (first == cut_first) begin
+          if (cut && (i != job.bursts.size() - 1 || job.bursts[i] != written - cut_first)) begin
+            csw_log::error($sformatf("burst at record %0d of %0d records, not the last of %0d",
+                                     first, job.bursts[i], written - cut_first));
+          end
+          if (!cut && job.bursts[i] != 4) begin
+            csw_log::error($sformatf("burst at record %0d of %0d records, expected 4", first,
+                                     job.bursts[i]));
+          end
+        end
+        if (first < cut_first && first + job.bursts[i] > cut_first) begin
+          csw_log::error($sformatf("burst at record %0d of %0d records spans record %0d", first,
+                                   job.bursts[i], cut_first));
+        end
+        first += job.bursts[i];
+      end
+      if (first != written) begin
+        csw_log::error($sformatf("%0d records in bursts, expected %0d", first, written));
+      end
+      $display("CSW_INFO %s: records by burst%s", job.describe(), shape);
+    endtask
+
+    // FULL FRAME OF ONE BLOB
+    // Every pixel of a 4,096 x 4,096 ROI is 0xFFFF, the top of its window, so each
+    // record field takes the largest value a job can give it. The record is read
+    // from memory and compared field by field with the closed-form sums.
+    task test_full_frame();
+      csw_ccl_job job = new_job(3, 0, MAX_WIDTH, MAX_HEIGHT, "full frame");
+      longint unsigned side = MAX_WIDTH;
+      longint unsigned line_sum = side * (side - 1) / 2;
+      longint unsigned line_squares = (side - 1) * side * (2 * side - 1) / 6;
+      longint unsigned values[$];
+      int words_of[$];
+      int lows[$];
+      int widths[$];
+      string names[$];
+      bit [63:0] used[8];
+      bit [63:0] words[8];
+      logic [63:0] model_words[8];
+      bit [255:0] beat;
+      csw_ccl_blob_t blob;
+      longint saved_limit = stall_limit;
+      longint started;
+
+      place(job, 2 * $urandom_range(0, 15), 32);
+      job.lo = 16'hFFFF;
+      job.hi = 16'hFFFF;
+      job.value = new[side * side];
+      foreach (job.value[i]) job.value[i] = 16'hFFFF;
+      for (int row = 0; row < job.height; row++) begin
+        longint unsigned first = job.row_address(row);
+        longint unsigned last = first + 2 * side - 1;
+        memory.fill_random(first, last);
+        for (longint unsigned address = first & ~longint'(BUS_BYTES - 1); address <= last;
+             address += BUS_BYTES) begin
+          bit [31:0] strobe = 0;
+          for (int i = 0; i < BUS_BYTES; i++) begin
+            strobe[i] = address + i >= first && address + i <= last;
+          end
+          memory.write_beat(address, '1, strobe);
+        end
+      end
+
+      // Closed forms, and the spec's word and bit of each field
+      blob.area = side * side;
+      blob.xmin = 0;
+      blob.xmax = side - 1;
+      blob.ymin = 0;
+      blob.ymax = side - 1;
+      blob.sum_x = side * line_sum;
+      blob.sum_y = side * line_sum;
+      blob.sum_x2 = side * line_squares;
+      blob.sum_y2 = side * line_squares;
+      blob.sum_xy = line_sum * line_sum;
+      blob.sum_value = side * side * 64'hFFFF;
+      add_field(names, words_of, lows, widths, values, "area", 0, 0, 25, blob.area);
+      add_field(names, words_of, lows, widths, values, "xmin", 1, 0, 12, blob.xmin);
+      add_field(names, words_of, lows, widths, values, "xmax", 1, 16, 12, blob.xmax);
+      add_field(names, words_of, lows, widths, values, "ymin", 1, 32, 12, blob.ymin);
+      add_field(names, words_of, lows, widths, values, "ymax", 1, 48, 12, blob.ymax);
+      add_field(names, words_of, lows, widths, values, "sum x", 2, 0, 36, blob.sum_x);
+      add_field(names, words_of, lows, widths, values, "sum y", 3, 0, 36, blob.sum_y);
+      add_field(names, words_of, lows, widths, values, "sum x^2", 4, 0, 48, blob.sum_x2);
+      add_field(names, words_of, lows, widths, values, "sum y^2", 5, 0, 48, blob.sum_y2);
+      add_field(names, words_of, lows, widths, values, "sum xy", 6, 0, 48, blob.sum_xy);
+      add_field(names, words_of, lows, widths, values, "sum of values", 7, 0, 40,
+                blob.sum_value);
+
+      axi.set_random(0);
+      stall_limit = 4000000;
+      started = axi.cycle;
+      run_one(job);
+      stall_limit = saved_limit;
+      $display("CSW_INFO full frame retired %0d cycles after its push", axi.cycle - started);
+
+      // Model against the closed forms
+      if (job.model.found_count != 1 || job.model.written_count != 1 ||
+          job.model.filtered_count != 0 || job.model.capacity_flag ||
+          job.model.label_overflow || !csw_ccl_model::blob_equal(job.model.written[0], blob)) begin
+        csw_log::error($sformatf("the model gives %0d records, the first %s, expected %s",
+                                 job.model.written_count,
+                                 (job.model.written_count > 0) ?
+                                     csw_ccl_model::blob_to_string(job.model.written[0]) : "none",
+                                 csw_ccl_model::blob_to_string(blob)));
+      end
+
+      // The record in memory, field by field
+      beat = memory.read_beat(job.destination);
+      for (int i = 0; i < 4; i++) words[i] = beat[64*i+:64];
+      beat = memory.read_beat(job.destination + BUS_BYTES);
+      for (int i = 0; i < 4; i++) words[4+i] = beat[64*i+:64];
+      foreach (used[i]) used[i] = 0;
+      foreach (names[f]) begin
+        bit [63:0] mask = (64'd1 << widths[f]) - 1;
+        bit [63:0] seen = (words[words_of[f]] >> lows[f]) & mask;
+        int top = -1;
+        used[words_of[f]] |= mask << lows[f];
+        for (int b = 0; b < widths[f]; b++) if (values[f][b]) top = b;
+        if (values[f] > mask) begin
+          csw_log::error($sformatf("%s %0d does not fit its %0d bits", names[f], values[f],
+                                   widths[f]));
+        end
+        if (seen != values[f]) begin
+          csw_log::error($sformatf("%s in word %0d bits %0d..%0d is %0d, expected %0d", names[f],
+                                   words_of[f], lows[f] + widths[f] - 1, lows[f], seen,
+                                   values[f]));
+        end
+        $display("CSW_INFO %s %0d, highest bit %0d of %0d", names[f], values[f], top,
+                 widths[f] - 1);
+      end
+      foreach (words[i]) begin
+        if ((words[i] & ~used[i]) != 0) begin
+          csw_log::error($sformatf("word %0d is %h, with bits outside its fields", i, words[i]));
+        end
+      end
+      csw_ccl_model::pack_record(blob, model_words);
+      foreach (words[i]) begin
+        if (words[i] != model_words[i]) begin
+          csw_log::error($sformatf("word %0d is %h, the packed closed forms %h", i, words[i],
+                                   model_words[i]));
+        end
+      end
+      axi.set_random(1);
+    endtask
+
+    function void add_field(ref string names[$], ref int words_of[$], ref int lows[$],
+                            ref int widths[$], ref longint unsigned values[$], input string name,
+                            input int word, input int low, input int width,
+                            input longint unsigned value);
+      names.push_back(name);
+      words_of.push_back(word);
+      lows.push_back(low);
+      widths.push_back(width);
+      values.push_back(value);
+    endfunction
+
     // ERRORS, EACH FOLLOWED BY A CLEAN JOB
     task test_bad_descriptor();
       csw_ccl_job jobs[$];

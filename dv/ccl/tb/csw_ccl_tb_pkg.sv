@@ -148,6 +148,7 @@ package csw_ccl_tb_pkg;
     int w_beats;
     int aw_bursts;
     int bursts_answered;
+    int bursts[$];  // records of each write burst, in address order
 
     function int pixel_bytes();
       return (format == 0) ? 1 : 2;
@@ -420,6 +421,7 @@ package csw_ccl_tb_pkg;
       job.w_beats = 0;
       job.aw_bursts = 0;
       job.bursts_answered = 0;
+      job.bursts.delete();
       job.read_beats = 0;
       job.served_beats = 0;
       jobs.push_back(job);
@@ -669,6 +671,7 @@ package csw_ccl_tb_pkg;
       coverage.burst_cg.sample(burst.records, int'(address % BURST_BOUNDARY));
       job.aw_records += burst.records;
       job.aw_bursts++;
+      job.bursts.push_back(burst.records);
     endfunction
 
     function void check_beat(csw_ccl_write_t burst, int beat, bit [255:0] data, bit [31:0] strobe,
@@ -864,6 +867,8 @@ package csw_ccl_tb_pkg;
     int b_gap_percent = 0;
     int write_latency_min = 120;
     int write_latency_max = 120;
+    int aw_ready_every = 0;  // awready high one cycle in this many, 0 to use aw_ready_percent
+    int w_ready_every = 0;  // wready high one cycle in this many, 0 to use w_ready_percent
 
     // State
     longint cycle = 0;
@@ -1185,8 +1190,10 @@ package csw_ccl_tb_pkg;
 
         // DRIVE
         vif.arready <= chance(ar_ready_percent);
-        vif.awready <= chance(aw_ready_percent);
-        vif.wready  <= chance(w_ready_percent);
+        if (aw_ready_every > 0) vif.awready <= (cycle % aw_ready_every == 0);
+        else vif.awready <= chance(aw_ready_percent);
+        if (w_ready_every > 0) vif.wready <= (cycle % w_ready_every == 0);
+        else vif.wready <= chance(w_ready_percent);
 
         if (!r_valid) begin
           if (!r_active && pending_reads.size() > 0 && pending_reads[0].ready_cycle <= cycle) begin

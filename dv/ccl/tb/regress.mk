@@ -2,7 +2,10 @@
 CCL_REGRESS_TESTS ?= ccl-uf-random ccl-uf-random-full ccl-uf-random-pool16 ccl-uf-stall \
   ccl-uf-long-stall ccl-uf-read-error ccl-uf-reset ccl-uf-deep ccl-uf-back-to-back ccl-random \
   ccl-mixed ccl-read-error ccl-write-error ccl-label-overflow ccl-reset ccl-errors ccl-corners \
-  ccl-mixed-random-init ccl-reset-random-init ccl-filter ccl-masks ccl-sizes ccl-queue-overflow
+  ccl-mixed-random-init ccl-reset-random-init ccl-filter ccl-masks ccl-sizes ccl-queue-overflow \
+  ccl-uf-c1 ccl-uf-reset-pulse ccl-uf-row-bound-random ccl-uf-overflow-pool4 ccl-uf-overflow-pool5 \
+  ccl-uf-overflow-pool8 ccl-uf-overflow-pool12 ccl-uf-overflow-pool16 ccl-registers ccl-smoke \
+  ccl-bad-descriptor ccl-unmapped ccl-capacity-burst
 CCL_REGRESS_DIR := $(BUILD)/regress-ccl
 ccl_regress_seeds := $(shell seq $(SEED_START) $$(( $(SEED_START) + $(SEEDS) - 1 )))
 ccl_regress_runs := $(foreach seed,$(ccl_regress_seeds),$(addsuffix .$(seed),$(CCL_REGRESS_TESTS)))

@@ -363,6 +363,12 @@ module tb_ccl;
       "unmapped": env.test_unmapped();
       "errors": env.test_errors();
       "corners": env.test_corners();
+      "capacity-burst": env.test_capacity_burst();
+      "full-frame": begin
+        // About a million cycles of pixels
+        if (max_cycles < 6000000) max_cycles = 6000000;
+        env.test_full_frame();
+      end
       "reset": test_reset();
       "measure-typical": env.test_measure_typical();
       "measure-checkerboard": env.test_measure_checkerboard();

@@ -11,7 +11,7 @@ CCL_SIM_FILES = -f rtl/ccl.f $(CCL_MACROS) $(CCL_CHECKERS) $(CCL_TB_FILES)
 CCL_TOP_TESTS := registers:101 smoke:102 random:103 masks:104 mixed:105 sizes:106 filter:107 \
   bad-descriptor:108 queue-overflow:109 read-error:110 write-error:111 label-overflow:112 \
   unmapped:113 reset:114 measure-typical:115 measure-checkerboard:116 errors:117 \
-  corners:118
+  corners:118 capacity-burst:119 full-frame:120
 ccl_name = $(word 1,$(subst :, ,$(1)))
 ccl_seed = $(word 2,$(subst :, ,$(1)))
 
