@@ -98,12 +98,14 @@ Coswig-HIST testbench, with plain classes:
   ``dv/common``, performs AXI4-Lite accesses with address and data in random
   order.
 * ``csw_ccl_axi_memory`` serves both masters with random or fixed latency and
-  random backpressure on every channel, injects SLVERR on a chosen read beat
-  or write burst, and checks every burst: ID 0, INCR, size 5, the fixed
-  attribute fields, no 256-byte crossing, whole records, all strobes,
-  ``awvalid`` no later than the first ``wvalid``, at most 32 reads
-  outstanding, reads exactly as the specification lays them out, writes only
-  inside the job's written records, and no access for a bad descriptor.
+  random backpressure on every channel (or ``awready`` and ``wready`` high one
+  cycle in N, for a burst shape that does not depend on the seed), injects
+  SLVERR on a chosen read beat or write burst, and checks every burst: ID 0,
+  INCR, size 5, the fixed attribute fields, no 256-byte crossing, whole
+  records, all strobes, ``awvalid`` no later than the first ``wvalid``, at
+  most 32 reads outstanding, reads exactly as the specification lays them
+  out, writes only inside the job's written records, and no access for a bad
+  descriptor. It logs the records of each write burst for the tests to check.
 * ``csw_ccl_scoreboard`` predicts each job with the model and checks its
   records in memory, its completion record and counts, the ``ERROR`` and
   ``STATUS`` registers after every retirement, the job order and the
@@ -127,6 +129,20 @@ Test                           Content
 ``ccl-corners``                label overflow in row 1, rows of 256 unions and completions,
                                capacity 0 with no blob or every blob filtered, a capacity met
                                exactly, unmapped accesses beside each error bit
+``ccl-capacity-burst``         16 bars and 16 filtered single pixels that all end on the last
+                               row, with ``awready`` high one cycle in 64, so that records 8 to
+                               11 leave as one four-record burst; capacities 10, 11 and 12 end
+                               on its second, third and fourth record. The logged bursts must
+                               show that burst whole in the uncut job and cut in the others,
+                               each record is compared with the bar it belongs to, and the
+                               bytes past the capacity are watched on the bus and in memory.
+                               Run with fixed and with random latencies.
+``ccl-full-frame``             one blob filling a 4,096 x 4,096 ROI of 16-bit pixels of
+                               0xFFFF, window 0xFFFF to 0xFFFF, so that area and sum of values
+                               reach their fields' top bits and the other sums their largest
+                               values; each field of the record in memory is compared at its
+                               bit positions with closed-form sums computed in the test, every
+                               other bit must be 0, and the model must give the same record
 ``ccl-mixed``                  20 back-to-back jobs mixing connectivities and formats under
                                random read and write backpressure, in order, with the interrupt
 ``ccl-bad-descriptor``         every descriptor check, between good jobs
@@ -230,10 +246,19 @@ one): ``ccl-uf-random``, ``-random-full``, ``-random-pool16``, ``-stall``,
 passed.
 
 ``make regress-ccl`` now runs the same sweep: every test of
-``CCL_REGRESS_TESTS`` (the list above by default) on ``SEEDS`` seeds from
-``SEED_START``, with each test's seed replaced by ``CCL_SEED``, and a log
-folder per seed. ``make regress-ccl SEEDS=16 SEED_START=1001`` on commit
-``9af2f47`` passed all 368 runs.
+``CCL_REGRESS_TESTS`` on ``SEEDS`` seeds from ``SEED_START``, with each
+test's seed replaced by ``CCL_SEED``, and a log folder per seed. ``make
+regress-ccl SEEDS=16 SEED_START=1001`` on commit ``9af2f47`` passed all 368
+runs.
+
+The list has since grown to every top-level and union-find test that draws
+random stimulus, 36 in all: the tests above, ``ccl-uf-c1``,
+``-reset-pulse``, ``-row-bound-random`` and ``-overflow-pool4`` to
+``-pool16``, and at the top level ``ccl-registers``, ``-smoke``,
+``-bad-descriptor``, ``-unmapped`` and ``-capacity-burst``. The
+measurements and ``ccl-full-frame`` run directed jobs and are left out. The
+unit tests of the label, statistics, run, output and register units take no
+seed override, so a sweep would repeat one seed, and they are left out too.
 
 Not run
 -------
