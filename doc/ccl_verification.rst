@@ -260,6 +260,18 @@ measurements and ``ccl-full-frame`` run directed jobs and are left out. The
 unit tests of the label, statistics, run, output and register units take no
 seed override, so a sweep would repeat one seed, and they are left out too.
 
+``make regress-ccl SEEDS=32 JOBS=3`` (seeds 1 to 32) on the tests and RTL of
+commit ``c4792c9`` gave 1,132 passed and 20 failed of 1,152 runs. Every
+failure is ``ccl-uf-reset-pulse``, on 20 of its 32 seeds, and every one is a
+concurrent assertion (a label request or free while ``tables_ready`` is low,
+or a record not held until taken) at the clock edge that samples a reset of
+one cycle. No record, count or flag differed from the model. The testbench
+raises ``rst_n`` at that same edge, so the checkers' ``disable iff`` already
+sees it high while their sampled values are still those before the reset. A
+copy of the testbench that changes ``rst_n`` at the falling edge, with the
+same number of reset edges, passed on all 20 seeds. The fault is in the
+testbench, not the design, and is not yet fixed in the project.
+
 Not run
 -------
 
