@@ -757,12 +757,17 @@ module tb;
 
   // Reset in the middle of traffic. Every job not yet finished is dropped, and the jobs
   // still queued in the testbench are skipped by their epoch.
+  // rst_n changes at the falling edge. Raised at the rising edge that samples the
+  // last reset cycle, it would switch the checkers' disable off while their sampled
+  // values still predate a one-cycle reset.
   task automatic reset_units(int cycles);
+    @(negedge clk);
     rst_n <= 1'b0;
     epoch++;
     repeat (cycles) @(posedge clk);
     jobs_dropped += expect_queue.size();
     expect_queue.delete();
+    @(negedge clk);
     rst_n <= 1'b1;
   endtask
 
