@@ -270,7 +270,10 @@ raises ``rst_n`` at that same edge, so the checkers' ``disable iff`` already
 sees it high while their sampled values are still those before the reset. A
 copy of the testbench that changes ``rst_n`` at the falling edge, with the
 same number of reset edges, passed on all 20 seeds. The fault is in the
-testbench, not the design, and is not yet fixed in the project.
+testbench, not the design. The union-find testbench now changes ``rst_n`` at
+the falling edge, and ``make regress-ccl SEEDS=32`` of ``ccl-uf-reset-pulse``
+and ``ccl-uf-reset`` alone then passed all 64 runs. The whole sweep has not
+been run again since.
 
 Not run
 -------
