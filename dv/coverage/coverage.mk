@@ -5,11 +5,12 @@ COV_LIMIT := 90
 
 # Every test of both blocks runs. The report counts the ccl- tests for Coswig-CCL and
 # the others for Coswig-HIST, and gates each block on its own tests.
-# The three top-level testbenches take longest to build, so a test of each starts first.
+# The three top-level testbenches take longest to build, so a test of each starts first,
+# the full-frame CCL test among them because it runs longest.
 # The lists are expanded late, because test fragments included after this one add to TESTS.
 COV_TESTS = $(TESTS)
 COV_FIRST = $(firstword $(filter top-large-%,$(TESTS))) $(firstword $(filter top-small-%,$(TESTS))) \
-  $(filter ccl-measure-typical,$(TESTS))
+  $(filter ccl-full-frame,$(TESTS))
 COV_ORDER = $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
 
 # The test targets run as in make test, with sim.sh in place of the simulator and
