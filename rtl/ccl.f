@@ -3,10 +3,13 @@ rtl/common/csw_fifo.v
 rtl/common/csw_skid.v
 rtl/common/csw_ram_1r1w.v
 rtl/common/csw_ram_1rw.v
+rtl/common/csw_axil_slave.v
+rtl/common/csw_byte_merge.v
+rtl/common/csw_desc_queue.v
+rtl/common/csw_done_queue.v
 rtl/csw_fetch.v
 rtl/csw_fetch_align.v
 rtl/csw_ccl_regs_queue.v
-rtl/csw_ccl_regs_done.v
 rtl/csw_ccl_regs.v
 rtl/csw_ccl_runs_scan.v
 rtl/csw_ccl_runs_sums.v

@@ -75,9 +75,6 @@ module csw_ccl_regs #(
   localparam DONE_COUNT_WIDTH = 4;
   localparam ERROR_WIDTH = 5;
 
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] RESP_SLVERR = 2'b10;
-
   // REGISTER WORD ADDRESSES
   localparam [WORD_ADDR_WIDTH-1:0] REG_ID = 10'h000;
   localparam [WORD_ADDR_WIDTH-1:0] REG_VERSION = 10'h001;
@@ -112,92 +109,67 @@ module csw_ccl_regs #(
   localparam ERROR_WRITE = 3;
   localparam ERROR_LABEL_OVERFLOW = 4;
 
-  // Only word addresses are decoded, so the two low address bits are ignored.
+  // COMPLETION ENTRY FIELDS
+  localparam ALLOC_TAG = 0;
+  localparam ALLOC_CONFIG_ERROR = ALLOC_TAG + `CSW_TAG_WIDTH;
+  localparam ALLOC_WIDTH = ALLOC_CONFIG_ERROR + 1;
+  localparam RETIRE_READ_ERROR = 0;
+  localparam RETIRE_WRITE_ERROR = 1;
+  localparam RETIRE_LABEL_OVERFLOW = 2;
+  localparam RETIRE_CAPACITY = 3;
+  localparam RETIRE_FOUND = 4;
+  localparam RETIRE_WRITTEN = RETIRE_FOUND + COUNT_WIDTH;
+  localparam RETIRE_FILTERED = RETIRE_WRITTEN + COUNT_WIDTH;
+  localparam RETIRE_WIDTH = RETIRE_FILTERED + COUNT_WIDTH;
+
   // Records are 64 bytes whatever the bus width, so AXI_DATA_WIDTH only
   // travels with the other parameters.
-  wire unused_inputs = &{
-    1'b0, s_axil_awaddr[1:0], s_axil_araddr[1:0], s_axil_awprot, s_axil_arprot, AXI_DATA_WIDTH[0]
-  };
+  wire                       unused_parameters = &{1'b0, AXI_DATA_WIDTH[0]};
 
-  // WRITE CHANNELS
-  reg aw_held_reg;
-  reg [WORD_ADDR_WIDTH-1:0] aw_addr_reg;
-  reg w_held_reg;
-  reg [DATA_WIDTH-1:0] w_data_reg;
-  reg [3:0] w_strb_reg;
-  reg bvalid_reg;
-  reg [1:0] bresp_reg;
+  // REGISTER SLAVE
+  wire                       write_fire;
+  wire [WORD_ADDR_WIDTH-1:0] write_addr;
+  wire [     DATA_WIDTH-1:0] write_data;
+  wire [                3:0] write_strb;
+  reg                        write_mapped;
+  wire [WORD_ADDR_WIDTH-1:0] read_addr;
+  reg  [     DATA_WIDTH-1:0] read_word;
+  reg                        read_mapped;
 
-  wire aw_fire = s_axil_awvalid && s_axil_awready;
-  wire w_fire = s_axil_wvalid && s_axil_wready;
-  wire b_fire = s_axil_bvalid && s_axil_bready;
-  wire write_fire = aw_held_reg && w_held_reg && !bvalid_reg;
-
-  assign s_axil_awready = rst_n && !aw_held_reg;
-  assign s_axil_wready  = rst_n && !w_held_reg;
-  assign s_axil_bvalid  = rst_n && bvalid_reg;
-  assign s_axil_bresp   = bresp_reg;
-
-  // READ CHANNELS
-  reg                        ar_held_reg;
-  reg  [WORD_ADDR_WIDTH-1:0] ar_addr_reg;
-  reg                        rvalid_reg;
-  reg  [     DATA_WIDTH-1:0] rdata_reg;
-  reg  [                1:0] rresp_reg;
-
-  wire                       ar_fire = s_axil_arvalid && s_axil_arready;
-  wire                       r_fire = s_axil_rvalid && s_axil_rready;
-
-  assign s_axil_arready = rst_n && !ar_held_reg && !rvalid_reg;
-  assign s_axil_rvalid  = rst_n && rvalid_reg;
-  assign s_axil_rdata   = rdata_reg;
-  assign s_axil_rresp   = rresp_reg;
-
-  // CHANNEL STATE
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_held_reg <= 1'b0;
-      w_held_reg  <= 1'b0;
-      bvalid_reg  <= 1'b0;
-      ar_held_reg <= 1'b0;
-      rvalid_reg  <= 1'b0;
-    end else begin
-      if (aw_fire) begin
-        aw_held_reg <= 1'b1;
-      end else if (write_fire) begin
-        aw_held_reg <= 1'b0;
-      end
-      if (w_fire) begin
-        w_held_reg <= 1'b1;
-      end else if (write_fire) begin
-        w_held_reg <= 1'b0;
-      end
-      if (write_fire) begin
-        bvalid_reg <= 1'b1;
-      end else if (b_fire) begin
-        bvalid_reg <= 1'b0;
-      end
-      ar_held_reg <= ar_fire;
-      if (ar_held_reg) begin
-        rvalid_reg <= 1'b1;
-      end else if (r_fire) begin
-        rvalid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aw_fire) begin
-      aw_addr_reg <= s_axil_awaddr[`CSW_AXIL_ADDR_WIDTH-1:2];
-    end
-    if (w_fire) begin
-      w_data_reg <= s_axil_wdata;
-      w_strb_reg <= s_axil_wstrb;
-    end
-    if (ar_fire) begin
-      ar_addr_reg <= s_axil_araddr[`CSW_AXIL_ADDR_WIDTH-1:2];
-    end
-  end
+  csw_axil_slave #(
+      .ADDR_WIDTH(`CSW_AXIL_ADDR_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .write_fire(write_fire),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .write_strb(write_strb),
+      .write_mapped(write_mapped),
+      .read_addr(read_addr),
+      .read_data(read_word),
+      .read_mapped(read_mapped)
+  );
 
   // GLOBAL REGISTERS
   reg [1:0] irq_enable_reg;
@@ -214,12 +186,11 @@ module csw_ccl_regs #(
   wire [DATA_WIDTH-1:0] done_filtered_word;
 
   // WRITE DECODE
-  wire write_any = |w_strb_reg;
+  wire write_any = |write_strb;
   wire shadow_write_hit;
 
-  reg write_mapped;
   always @(*) begin
-    case (aw_addr_reg)
+    case (write_addr)
       REG_ID, REG_VERSION, REG_CAPS0, REG_CAPS1, REG_IRQ_ENABLE, REG_STATUS, REG_ERROR,
       REG_DESC_PUSH, REG_DONE_HEAD, REG_DONE_POP, REG_DONE_FOUND, REG_DONE_WRITTEN,
       REG_DONE_FILTERED:
@@ -228,23 +199,16 @@ module csw_ccl_regs #(
     endcase
   end
 
-  wire push_request = write_fire && (aw_addr_reg == REG_DESC_PUSH) && write_any;
-  wire pop_request = write_fire && (aw_addr_reg == REG_DONE_POP) && write_any;
-  wire error_write = write_fire && (aw_addr_reg == REG_ERROR);
+  wire push_request = write_fire && (write_addr == REG_DESC_PUSH) && write_any;
+  wire pop_request = write_fire && (write_addr == REG_DONE_POP) && write_any;
+  wire error_write = write_fire && (write_addr == REG_ERROR);
 
   // IRQ ENABLE
   always @(posedge clk) begin
     if (!rst_n) begin
       irq_enable_reg <= 2'd0;
-    end else if (write_fire && (aw_addr_reg == REG_IRQ_ENABLE) && w_strb_reg[0]) begin
-      irq_enable_reg <= w_data_reg[1:0];
-    end
-  end
-
-  // WRITE RESPONSE
-  always @(posedge clk) begin
-    if (write_fire) begin
-      bresp_reg <= write_mapped ? RESP_OKAY : RESP_SLVERR;
+    end else if (write_fire && (write_addr == REG_IRQ_ENABLE) && write_strb[0]) begin
+      irq_enable_reg <= write_data[1:0];
     end
   end
 
@@ -267,11 +231,11 @@ module csw_ccl_regs #(
       .clk(clk),
       .rst_n(rst_n),
       .write_fire(write_fire),
-      .write_addr(aw_addr_reg),
-      .write_data(w_data_reg),
-      .write_strb(w_strb_reg),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .write_strb(write_strb),
       .write_hit(shadow_write_hit),
-      .read_addr(ar_addr_reg),
+      .read_addr(read_addr),
       .read_hit(shadow_read_hit),
       .read_data(shadow_read_data),
       .push(push_request),
@@ -308,69 +272,59 @@ module csw_ccl_regs #(
   wire [DONE_COUNT_WIDTH-1:0] done_count;
   wire                        busy;
   wire                        retire_accept;
-  wire                        retire_config_error;
+  wire [     ALLOC_WIDTH-1:0] retire_alloc_fields;
   wire                        head_valid;
-  wire                        head_config_error;
-  wire                        head_read_error;
-  wire                        head_write_error;
-  wire                        head_label_overflow;
-  wire                        head_capacity;
-  wire [  `CSW_TAG_WIDTH-1:0] head_tag;
-  wire [     COUNT_WIDTH-1:0] head_found;
-  wire [     COUNT_WIDTH-1:0] head_written;
-  wire [     COUNT_WIDTH-1:0] head_filtered;
+  wire [     ALLOC_WIDTH-1:0] head_alloc_fields;
+  wire [    RETIRE_WIDTH-1:0] head_retire_fields;
 
-  csw_ccl_regs_done #(
-      .DEPTH      (DONE_DEPTH),
-      .TAG_WIDTH  (`CSW_TAG_WIDTH),
-      .COUNT_WIDTH(COUNT_WIDTH)
+  csw_done_queue #(
+      .DEPTH(DONE_DEPTH),
+      .ALLOC_WIDTH(ALLOC_WIDTH),
+      .RETIRE_WIDTH(RETIRE_WIDTH)
   ) u_done (
       .clk(clk),
       .rst_n(rst_n),
       .alloc(dispatch),
-      .alloc_tag(candidate_tag),
-      .alloc_config_error(candidate_bad),
+      .alloc_fields({candidate_bad, candidate_tag}),
       .entry_free(entry_free),
       .retire_valid(retire_valid),
-      .retire_read_error(retire_read_error),
-      .retire_write_error(retire_write_error),
-      .retire_label_overflow(retire_label_overflow),
-      .retire_capacity(retire_capacity),
-      .retire_found(retire_found),
-      .retire_written(retire_written),
-      .retire_filtered(retire_filtered),
+      .retire_fields({
+        retire_filtered,
+        retire_written,
+        retire_found,
+        retire_capacity,
+        retire_label_overflow,
+        retire_write_error,
+        retire_read_error
+      }),
       .retire_accept(retire_accept),
-      .retire_config_error(retire_config_error),
+      .retire_alloc_fields(retire_alloc_fields),
       .pop(pop_request),
       .done_count(done_count),
       .busy(busy),
       .head_valid(head_valid),
-      .head_config_error(head_config_error),
-      .head_read_error(head_read_error),
-      .head_write_error(head_write_error),
-      .head_label_overflow(head_label_overflow),
-      .head_capacity(head_capacity),
-      .head_tag(head_tag),
-      .head_found(head_found),
-      .head_written(head_written),
-      .head_filtered(head_filtered)
+      .head_alloc_fields(head_alloc_fields),
+      .head_retire_fields(head_retire_fields)
   );
+
+  wire retire_config_error = retire_alloc_fields[ALLOC_CONFIG_ERROR];
+  wire unused_retire_fields = &{1'b0, retire_alloc_fields[ALLOC_CONFIG_ERROR-1:ALLOC_TAG]};
 
   assign done_head_word = {
     16'd0,
-    head_tag,
+    head_alloc_fields[ALLOC_TAG+:`CSW_TAG_WIDTH],
     1'b0,
-    head_capacity,
-    head_label_overflow,
-    head_write_error,
-    head_read_error,
-    head_config_error,
+    head_retire_fields[RETIRE_CAPACITY],
+    head_retire_fields[RETIRE_LABEL_OVERFLOW],
+    head_retire_fields[RETIRE_WRITE_ERROR],
+    head_retire_fields[RETIRE_READ_ERROR],
+    head_alloc_fields[ALLOC_CONFIG_ERROR],
     1'b0,
     head_valid
   };
-  assign done_found_word = {8'd0, head_found};
-  assign done_written_word = {8'd0, head_written};
-  assign done_filtered_word = {8'd0, head_filtered};
+  assign done_found_word = {8'd0, head_retire_fields[RETIRE_FOUND+:COUNT_WIDTH]};
+  assign done_written_word = {8'd0, head_retire_fields[RETIRE_WRITTEN+:COUNT_WIDTH]};
+  assign done_filtered_word = {8'd0, head_retire_fields[RETIRE_FILTERED+:COUNT_WIDTH]};
 
   // STICKY ERRORS
   // A W1C clears before the errors of the same edge are set, so a bit set
@@ -385,7 +339,7 @@ module csw_ccl_regs #(
     error_set[ERROR_LABEL_OVERFLOW] = retire_accept && retire_label_overflow;
     error_next = error_reg;
     if (error_write) begin
-      error_next = error_next & ~(w_data_reg[ERROR_WIDTH-1:0] &{ERROR_WIDTH{w_strb_reg[0]}});
+      error_next = error_next & ~(write_data[ERROR_WIDTH-1:0] &{ERROR_WIDTH{write_strb[0]}});
     end
     error_next = error_next | error_set;
   end
@@ -412,12 +366,9 @@ module csw_ccl_regs #(
   };
 
   // READ DATA
-  reg [DATA_WIDTH-1:0] read_word;
-  reg                  read_mapped;
-
   always @(*) begin
     read_mapped = 1'b1;
-    case (ar_addr_reg)
+    case (read_addr)
       REG_ID: read_word = ID_VALUE;
       REG_VERSION: read_word = VERSION_VALUE;
       REG_CAPS0: read_word = CAPS0_VALUE;
@@ -436,13 +387,6 @@ module csw_ccl_regs #(
         read_word   = shadow_read_data;
       end
     endcase
-  end
-
-  always @(posedge clk) begin
-    if (ar_held_reg) begin
-      rdata_reg <= read_word;
-      rresp_reg <= read_mapped ? RESP_OKAY : RESP_SLVERR;
-    end
   end
 
 endmodule

@@ -48,9 +48,6 @@ module csw_ccl_regs_queue #(
 
   localparam DATA_WIDTH = `CSW_AXIL_DATA_WIDTH;
   localparam WORD_ADDR_WIDTH = `CSW_AXIL_ADDR_WIDTH - 2;
-  localparam INDEX_WIDTH = $clog2(DEPTH);
-  localparam COUNT_WIDTH = INDEX_WIDTH + 1;
-  localparam [COUNT_WIDTH-1:0] FULL = DEPTH;
   localparam VALUE_WIDTH = `CSW_CCL_VALUE_WIDTH;
   localparam AREA_WIDTH = `CSW_CCL_AREA_WIDTH;
   localparam CAPACITY_WIDTH = `CSW_CCL_COUNT_WIDTH;
@@ -86,21 +83,6 @@ module csw_ccl_regs_queue #(
   localparam DESC_CAPACITY = DESC_MIN_AREA + AREA_WIDTH;
   localparam DESC_ENTRY_WIDTH = DESC_CAPACITY + CAPACITY_WIDTH;
 
-  // Write the bytes of a word whose strobe is set.
-  function [DATA_WIDTH-1:0] merge_bytes;
-    input [DATA_WIDTH-1:0] old_word;
-    input [DATA_WIDTH-1:0] new_word;
-    input [3:0] strobe;
-    integer byte_index;
-    begin
-      merge_bytes = old_word;
-      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-        merge_bytes[byte_index*8+:8] = strobe[byte_index] ? new_word[byte_index*8+:8] :
-            old_word[byte_index*8+:8];
-      end
-    end
-  endfunction
-
   // SHADOW REGISTERS
   reg desc_connect8_reg;
   reg [`CSW_FORMAT_WIDTH-1:0] desc_format_reg;
@@ -130,37 +112,39 @@ module csw_ccl_regs_queue #(
   wire [DATA_WIDTH-1:0] capacity_word = {8'd0, desc_capacity_reg};
 
   // WRITE DECODE
+  // The bytes of the addressed word that the strobe leaves out keep their value.
+  reg [DATA_WIDTH-1:0] write_word;
   always @(*) begin
+    write_hit = 1'b1;
     case (write_addr)
-      REG_DESC_CTRL, REG_DESC_SRC_LO, REG_DESC_SRC_HI, REG_DESC_STRIDE, REG_DESC_ROI,
-      REG_DESC_DST_LO, REG_DESC_DST_HI, REG_DESC_WINDOW, REG_DESC_MIN_AREA, REG_DESC_CAPACITY:
-      write_hit = 1'b1;
-      default: write_hit = 1'b0;
+      REG_DESC_CTRL: write_word = ctrl_word;
+      REG_DESC_SRC_LO: write_word = src_lo_word;
+      REG_DESC_SRC_HI: write_word = src_hi_word;
+      REG_DESC_STRIDE: write_word = stride_word;
+      REG_DESC_ROI: write_word = roi_word;
+      REG_DESC_DST_LO: write_word = dst_lo_word;
+      REG_DESC_DST_HI: write_word = dst_hi_word;
+      REG_DESC_WINDOW: write_word = window_word;
+      REG_DESC_MIN_AREA: write_word = min_area_word;
+      REG_DESC_CAPACITY: write_word = capacity_word;
+      default: begin
+        write_hit  = 1'b0;
+        write_word = {DATA_WIDTH{1'b0}};
+      end
     endcase
   end
 
   // SHADOW WRITES
-  wire [DATA_WIDTH-1:0] merged_ctrl = merge_bytes(ctrl_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_src_lo = merge_bytes(src_lo_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_src_hi = merge_bytes(src_hi_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_stride = merge_bytes(stride_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_roi = merge_bytes(roi_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_dst_lo = merge_bytes(dst_lo_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_dst_hi = merge_bytes(dst_hi_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_window = merge_bytes(window_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_min_area = merge_bytes(min_area_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_capacity = merge_bytes(capacity_word, write_data, write_strb);
-  wire unused_merged = &{
-    1'b0,
-    merged_ctrl[31:24],
-    merged_ctrl[15:4],
-    merged_ctrl[1],
-    merged_src_hi[31:8],
-    merged_stride[31:24],
-    merged_dst_hi[31:8],
-    merged_min_area[31:25],
-    merged_capacity[31:24]
-  };
+  wire [DATA_WIDTH-1:0] merged;
+
+  csw_byte_merge #(
+      .DATA_WIDTH(DATA_WIDTH)
+  ) u_merge (
+      .old_word(write_word),
+      .new_word(write_data),
+      .strobe(write_strb),
+      .merged_word(merged)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -179,25 +163,25 @@ module csw_ccl_regs_queue #(
     end else if (write_fire) begin
       case (write_addr)
         REG_DESC_CTRL: begin
-          desc_connect8_reg <= merged_ctrl[0];
-          desc_format_reg <= merged_ctrl[3:2];
-          desc_tag_reg <= merged_ctrl[23:16];
+          desc_connect8_reg <= merged[0];
+          desc_format_reg <= merged[3:2];
+          desc_tag_reg <= merged[23:16];
         end
-        REG_DESC_SRC_LO:   desc_src_reg[31:0] <= merged_src_lo;
-        REG_DESC_SRC_HI:   desc_src_reg[39:32] <= merged_src_hi[7:0];
-        REG_DESC_STRIDE:   desc_stride_reg <= merged_stride[`CSW_STRIDE_WIDTH-1:0];
+        REG_DESC_SRC_LO:   desc_src_reg[31:0] <= merged;
+        REG_DESC_SRC_HI:   desc_src_reg[39:32] <= merged[7:0];
+        REG_DESC_STRIDE:   desc_stride_reg <= merged[`CSW_STRIDE_WIDTH-1:0];
         REG_DESC_ROI: begin
-          desc_width_reg  <= merged_roi[15:0];
-          desc_height_reg <= merged_roi[31:16];
+          desc_width_reg  <= merged[15:0];
+          desc_height_reg <= merged[31:16];
         end
-        REG_DESC_DST_LO:   desc_dst_reg[31:0] <= merged_dst_lo;
-        REG_DESC_DST_HI:   desc_dst_reg[39:32] <= merged_dst_hi[7:0];
+        REG_DESC_DST_LO:   desc_dst_reg[31:0] <= merged;
+        REG_DESC_DST_HI:   desc_dst_reg[39:32] <= merged[7:0];
         REG_DESC_WINDOW: begin
-          desc_window_lo_reg <= merged_window[15:0];
-          desc_window_hi_reg <= merged_window[31:16];
+          desc_window_lo_reg <= merged[15:0];
+          desc_window_hi_reg <= merged[31:16];
         end
-        REG_DESC_MIN_AREA: desc_min_area_reg <= merged_min_area[AREA_WIDTH-1:0];
-        REG_DESC_CAPACITY: desc_capacity_reg <= merged_capacity[CAPACITY_WIDTH-1:0];
+        REG_DESC_MIN_AREA: desc_min_area_reg <= merged[AREA_WIDTH-1:0];
+        REG_DESC_CAPACITY: desc_capacity_reg <= merged[CAPACITY_WIDTH-1:0];
         default: begin
         end
       endcase
@@ -226,18 +210,6 @@ module csw_ccl_regs_queue #(
   end
 
   // DESCRIPTOR QUEUE
-  // The candidate stays in the queue until it is dispatched, so DESC_COUNT
-  // and the full test include it.
-  reg  [DESC_ENTRY_WIDTH-1:0] queue_storage                     [0:DEPTH-1];
-  reg  [     INDEX_WIDTH-1:0] queue_head_reg;
-  reg  [     INDEX_WIDTH-1:0] queue_tail_reg;
-  reg  [     COUNT_WIDTH-1:0] queue_count_reg;
-  wire                        push_accept = push && !queue_full;
-
-  assign queue_full   = (queue_count_reg == FULL);
-  assign push_dropped = push && queue_full;
-  assign queue_count  = queue_count_reg;
-
   wire [DESC_ENTRY_WIDTH-1:0] push_entry = {
     desc_capacity_reg,
     desc_min_area_reg,
@@ -253,34 +225,29 @@ module csw_ccl_regs_queue #(
     desc_connect8_reg
   };
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_head_reg  <= {INDEX_WIDTH{1'b0}};
-      queue_tail_reg  <= {INDEX_WIDTH{1'b0}};
-      queue_count_reg <= {COUNT_WIDTH{1'b0}};
-    end else begin
-      if (push_accept) begin
-        queue_tail_reg <= queue_tail_reg + 1'b1;
-      end
-      if (dispatch) begin
-        queue_head_reg <= queue_head_reg + 1'b1;
-      end
-      if (push_accept && !dispatch) begin
-        queue_count_reg <= queue_count_reg + 1'b1;
-      end else if (dispatch && !push_accept) begin
-        queue_count_reg <= queue_count_reg - 1'b1;
-      end
-    end
-  end
+  wire [DESC_ENTRY_WIDTH-1:0] head_entry;
+  wire candidate_load;
+  wire [DESC_ENTRY_WIDTH-1:0] candidate_reg;
 
-  always @(posedge clk) begin
-    if (push_accept) begin
-      queue_storage[queue_tail_reg] <= push_entry;
-    end
-  end
+  csw_desc_queue #(
+      .DEPTH(DEPTH),
+      .ENTRY_WIDTH(DESC_ENTRY_WIDTH)
+  ) u_desc_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push),
+      .push_entry(push_entry),
+      .dispatch(dispatch),
+      .push_dropped(push_dropped),
+      .queue_full(queue_full),
+      .queue_count(queue_count),
+      .head_entry(head_entry),
+      .candidate_load(candidate_load),
+      .candidate_valid(candidate_valid),
+      .candidate_entry(candidate_reg)
+  );
 
   // HEAD CHECK
-  wire [DESC_ENTRY_WIDTH-1:0] head_entry = queue_storage[queue_head_reg];
   wire [`CSW_FORMAT_WIDTH-1:0] head_format = head_entry[DESC_FORMAT+:`CSW_FORMAT_WIDTH];
   wire [DIM_WIDTH-1:0] head_width = head_entry[DESC_WIDTH_FIELD+:DIM_WIDTH];
   wire [DIM_WIDTH-1:0] head_height = head_entry[DESC_HEIGHT+:DIM_WIDTH];
@@ -291,32 +258,17 @@ module csw_ccl_regs_queue #(
       ({1'b0, head_width} > WIDTH_LIMIT) || ({1'b0, head_height} > HEIGHT_LIMIT);
   wire head_bad = head_align_bad || head_dst_bad || head_size_bad;
 
-  // CANDIDATE
-  // The head and its verdict are registered together, and the candidate
-  // drives the job context until it is dispatched.
-  reg candidate_valid_reg;
+  // CANDIDATE VERDICT
+  // The verdict is registered with the head, so the candidate carries it
+  // from its first cycle.
   reg candidate_bad_reg;
-  reg [DESC_ENTRY_WIDTH-1:0] candidate_reg;
-  wire candidate_load = !candidate_valid_reg && (queue_count_reg != {COUNT_WIDTH{1'b0}});
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      candidate_valid_reg <= 1'b0;
-    end else if (candidate_load) begin
-      candidate_valid_reg <= 1'b1;
-    end else if (dispatch) begin
-      candidate_valid_reg <= 1'b0;
-    end
-  end
 
   always @(posedge clk) begin
     if (candidate_load) begin
-      candidate_reg <= head_entry;
       candidate_bad_reg <= head_bad;
     end
   end
 
-  assign candidate_valid = candidate_valid_reg;
   assign candidate_bad = candidate_bad_reg;
   assign candidate_connect8 = candidate_reg[DESC_CONNECT8];
   assign candidate_format = candidate_reg[DESC_FORMAT+:`CSW_FORMAT_WIDTH];

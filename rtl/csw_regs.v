@@ -83,9 +83,6 @@ module csw_regs #(
   localparam DONE_COUNT_WIDTH = 5;
   localparam ERROR_WIDTH = 5;
 
-  localparam [1:0] RESP_OKAY = 2'b00;
-  localparam [1:0] RESP_SLVERR = 2'b10;
-
   // REGISTER WORD ADDRESSES
   localparam [WORD_ADDR_WIDTH-1:0] REG_ID = 10'h000;
   localparam [WORD_ADDR_WIDTH-1:0] REG_VERSION = 10'h001;
@@ -117,107 +114,60 @@ module csw_regs #(
   localparam ERROR_WRITE = 3;
   localparam ERROR_BIN_OVERFLOW = 4;
 
-  // Write the bytes of a word whose strobe is set.
-  function [DATA_WIDTH-1:0] merge_bytes;
-    input [DATA_WIDTH-1:0] old_word;
-    input [DATA_WIDTH-1:0] new_word;
-    input [3:0] strobe;
-    integer byte_index;
-    begin
-      merge_bytes = old_word;
-      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-        merge_bytes[byte_index*8+:8] = strobe[byte_index] ? new_word[byte_index*8+:8] :
-            old_word[byte_index*8+:8];
-      end
-    end
-  endfunction
+  // COMPLETION ENTRY FIELDS
+  localparam ALLOC_TAG = 0;
+  localparam ALLOC_PRIVATE = ALLOC_TAG + `CSW_TAG_WIDTH;
+  localparam ALLOC_CONFIG_ERROR = ALLOC_PRIVATE + 1;
+  localparam ALLOC_WIDTH = ALLOC_CONFIG_ERROR + 1;
+  localparam RETIRE_READ_ERROR = 0;
+  localparam RETIRE_WRITE_ERROR = 1;
+  localparam RETIRE_OVERFLOW = 2;
+  localparam RETIRE_WIDTH = 3;
 
-  // Only word addresses are decoded, so the two low address bits are ignored.
-  wire unused_axil = &{1'b0, s_axil_awaddr[1:0], s_axil_araddr[1:0], s_axil_awprot, s_axil_arprot};
+  // REGISTER SLAVE
+  wire                       write_fire;
+  wire [WORD_ADDR_WIDTH-1:0] write_addr;
+  wire [     DATA_WIDTH-1:0] write_data;
+  wire [                3:0] write_strb;
+  reg                        write_mapped;
+  wire [WORD_ADDR_WIDTH-1:0] read_addr;
+  reg  [     DATA_WIDTH-1:0] read_word;
+  reg                        read_mapped;
 
-  // WRITE CHANNELS
-  reg aw_held_reg;
-  reg [WORD_ADDR_WIDTH-1:0] aw_addr_reg;
-  reg w_held_reg;
-  reg [DATA_WIDTH-1:0] w_data_reg;
-  reg [3:0] w_strb_reg;
-  reg bvalid_reg;
-  reg [1:0] bresp_reg;
-
-  wire aw_fire = s_axil_awvalid && s_axil_awready;
-  wire w_fire = s_axil_wvalid && s_axil_wready;
-  wire b_fire = s_axil_bvalid && s_axil_bready;
-  wire write_fire = aw_held_reg && w_held_reg && !bvalid_reg;
-
-  assign s_axil_awready = rst_n && !aw_held_reg;
-  assign s_axil_wready  = rst_n && !w_held_reg;
-  assign s_axil_bvalid  = rst_n && bvalid_reg;
-  assign s_axil_bresp   = bresp_reg;
-
-  // READ CHANNELS
-  reg                        ar_held_reg;
-  reg  [WORD_ADDR_WIDTH-1:0] ar_addr_reg;
-  reg                        rvalid_reg;
-  reg  [     DATA_WIDTH-1:0] rdata_reg;
-  reg  [                1:0] rresp_reg;
-
-  wire                       ar_fire = s_axil_arvalid && s_axil_arready;
-  wire                       r_fire = s_axil_rvalid && s_axil_rready;
-
-  assign s_axil_arready = rst_n && !ar_held_reg && !rvalid_reg;
-  assign s_axil_rvalid  = rst_n && rvalid_reg;
-  assign s_axil_rdata   = rdata_reg;
-  assign s_axil_rresp   = rresp_reg;
-
-  // CHANNEL STATE
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      aw_held_reg <= 1'b0;
-      w_held_reg  <= 1'b0;
-      bvalid_reg  <= 1'b0;
-      ar_held_reg <= 1'b0;
-      rvalid_reg  <= 1'b0;
-    end else begin
-      if (aw_fire) begin
-        aw_held_reg <= 1'b1;
-      end else if (write_fire) begin
-        aw_held_reg <= 1'b0;
-      end
-      if (w_fire) begin
-        w_held_reg <= 1'b1;
-      end else if (write_fire) begin
-        w_held_reg <= 1'b0;
-      end
-      if (write_fire) begin
-        bvalid_reg <= 1'b1;
-      end else if (b_fire) begin
-        bvalid_reg <= 1'b0;
-      end
-      if (ar_fire) begin
-        ar_held_reg <= 1'b1;
-      end else if (ar_held_reg) begin
-        ar_held_reg <= 1'b0;
-      end
-      if (ar_held_reg) begin
-        rvalid_reg <= 1'b1;
-      end else if (r_fire) begin
-        rvalid_reg <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (aw_fire) begin
-      aw_addr_reg <= s_axil_awaddr[`CSW_AXIL_ADDR_WIDTH-1:2];
-    end
-    if (w_fire) begin
-      w_data_reg <= s_axil_wdata;
-      w_strb_reg <= s_axil_wstrb;
-    end
-    if (ar_fire) begin
-      ar_addr_reg <= s_axil_araddr[`CSW_AXIL_ADDR_WIDTH-1:2];
-    end
-  end
+  csw_axil_slave #(
+      .ADDR_WIDTH(`CSW_AXIL_ADDR_WIDTH),
+      .DATA_WIDTH(DATA_WIDTH)
+  ) u_slave (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .write_fire(write_fire),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .write_strb(write_strb),
+      .write_mapped(write_mapped),
+      .read_addr(read_addr),
+      .read_data(read_word),
+      .read_mapped(read_mapped)
+  );
 
   // GLOBAL REGISTERS
   reg [1:0] irq_enable_reg;
@@ -236,12 +186,11 @@ module csw_regs #(
   wire [DATA_WIDTH-1:0] done_head_word;
 
   // WRITE DECODE
-  wire write_any = |w_strb_reg;
+  wire write_any = |write_strb;
   wire shadow_write_hit;
 
-  reg write_mapped;
   always @(*) begin
-    case (aw_addr_reg)
+    case (write_addr)
       REG_ID, REG_VERSION, REG_CAPS0, REG_CAPS1, REG_IRQ_ENABLE, REG_STATUS, REG_ERROR,
       REG_SWEEP_PERIOD, REG_DESC_PUSH, REG_DONE_HEAD, REG_DONE_POP:
       write_mapped = 1'b1;
@@ -249,33 +198,44 @@ module csw_regs #(
     endcase
   end
 
-  wire push_request = write_fire && (aw_addr_reg == REG_DESC_PUSH) && write_any;
-  wire pop_request = write_fire && (aw_addr_reg == REG_DONE_POP) && write_any;
-  wire error_write = write_fire && (aw_addr_reg == REG_ERROR);
+  wire push_request = write_fire && (write_addr == REG_DESC_PUSH) && write_any;
+  wire pop_request = write_fire && (write_addr == REG_DONE_POP) && write_any;
+  wire error_write = write_fire && (write_addr == REG_ERROR);
 
   // GLOBAL WRITES
-  wire [DATA_WIDTH-1:0] merged_irq_enable = merge_bytes(irq_enable_word, w_data_reg, w_strb_reg);
-  wire [DATA_WIDTH-1:0] merged_sweep = merge_bytes(sweep_period_word, w_data_reg, w_strb_reg);
-  wire unused_merged = &{1'b0, merged_irq_enable[31:2], merged_sweep[31:24]};
+  reg [DATA_WIDTH-1:0] global_word;
+  wire [DATA_WIDTH-1:0] global_merged;
+
+  always @(*) begin
+    case (write_addr)
+      REG_IRQ_ENABLE:   global_word = irq_enable_word;
+      REG_SWEEP_PERIOD: global_word = sweep_period_word;
+      default:          global_word = {DATA_WIDTH{1'b0}};
+    endcase
+  end
+
+  csw_byte_merge #(
+      .DATA_WIDTH(DATA_WIDTH)
+  ) u_global_merge (
+      .old_word(global_word),
+      .new_word(write_data),
+      .strobe(write_strb),
+      .merged_word(global_merged)
+  );
+
+  wire unused_global_merged = &{1'b0, global_merged[DATA_WIDTH-1:`CSW_SWEEP_WIDTH]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       irq_enable_reg   <= 2'd0;
       sweep_period_reg <= {`CSW_SWEEP_WIDTH{1'b0}};
     end else if (write_fire) begin
-      case (aw_addr_reg)
-        REG_IRQ_ENABLE:   irq_enable_reg <= merged_irq_enable[1:0];
-        REG_SWEEP_PERIOD: sweep_period_reg <= merged_sweep[`CSW_SWEEP_WIDTH-1:0];
+      case (write_addr)
+        REG_IRQ_ENABLE:   irq_enable_reg <= global_merged[1:0];
+        REG_SWEEP_PERIOD: sweep_period_reg <= global_merged[`CSW_SWEEP_WIDTH-1:0];
         default: begin
         end
       endcase
-    end
-  end
-
-  // WRITE RESPONSE
-  always @(posedge clk) begin
-    if (write_fire) begin
-      bresp_reg <= write_mapped ? RESP_OKAY : RESP_SLVERR;
     end
   end
 
@@ -313,11 +273,11 @@ module csw_regs #(
       .clk(clk),
       .rst_n(rst_n),
       .write_fire(write_fire),
-      .write_addr(aw_addr_reg),
-      .write_data(w_data_reg),
-      .write_strb(w_strb_reg),
+      .write_addr(write_addr),
+      .write_data(write_data),
+      .write_strb(write_strb),
       .write_hit(shadow_write_hit),
-      .read_addr(ar_addr_reg),
+      .read_addr(read_addr),
       .read_hit(shadow_read_hit),
       .read_data(shadow_read_data),
       .push(push_request),
@@ -436,53 +396,45 @@ module csw_regs #(
   wire [DONE_COUNT_WIDTH-1:0] done_count;
   wire                        busy;
   wire                        retire_accept;
-  wire                        retire_config_error;
+  wire [     ALLOC_WIDTH-1:0] retire_alloc_fields;
   wire                        head_valid;
-  wire                        head_private;
-  wire                        head_config_error;
-  wire                        head_read_error;
-  wire                        head_write_error;
-  wire                        head_overflow;
-  wire [  `CSW_TAG_WIDTH-1:0] head_tag;
+  wire [     ALLOC_WIDTH-1:0] head_alloc_fields;
+  wire [    RETIRE_WIDTH-1:0] head_retire_fields;
 
-  csw_regs_done #(
+  csw_done_queue #(
       .DEPTH(DONE_DEPTH),
-      .TAG_WIDTH(`CSW_TAG_WIDTH)
+      .ALLOC_WIDTH(ALLOC_WIDTH),
+      .RETIRE_WIDTH(RETIRE_WIDTH)
   ) u_done (
       .clk(clk),
       .rst_n(rst_n),
       .alloc(dispatch),
-      .alloc_tag(candidate_tag),
-      .alloc_private(check_private),
-      .alloc_config_error(check_bad),
+      .alloc_fields({check_bad, check_private, candidate_tag}),
       .entry_free(entry_free),
       .retire_valid(retire_valid),
-      .retire_read_error(retire_read_error),
-      .retire_write_error(retire_write_error),
-      .retire_overflow(retire_overflow),
+      .retire_fields({retire_overflow, retire_write_error, retire_read_error}),
       .retire_accept(retire_accept),
-      .retire_config_error(retire_config_error),
+      .retire_alloc_fields(retire_alloc_fields),
       .pop(pop_request),
       .done_count(done_count),
       .busy(busy),
       .head_valid(head_valid),
-      .head_private(head_private),
-      .head_config_error(head_config_error),
-      .head_read_error(head_read_error),
-      .head_write_error(head_write_error),
-      .head_overflow(head_overflow),
-      .head_tag(head_tag)
+      .head_alloc_fields(head_alloc_fields),
+      .head_retire_fields(head_retire_fields)
   );
+
+  wire retire_config_error = retire_alloc_fields[ALLOC_CONFIG_ERROR];
+  wire unused_retire_fields = &{1'b0, retire_alloc_fields[ALLOC_PRIVATE:ALLOC_TAG]};
 
   assign done_head_word = {
     16'd0,
-    head_tag,
+    head_alloc_fields[ALLOC_TAG+:`CSW_TAG_WIDTH],
     2'd0,
-    head_overflow,
-    head_write_error,
-    head_read_error,
-    head_config_error,
-    head_private,
+    head_retire_fields[RETIRE_OVERFLOW],
+    head_retire_fields[RETIRE_WRITE_ERROR],
+    head_retire_fields[RETIRE_READ_ERROR],
+    head_alloc_fields[ALLOC_CONFIG_ERROR],
+    head_alloc_fields[ALLOC_PRIVATE],
     head_valid
   };
 
@@ -498,7 +450,7 @@ module csw_regs #(
     error_set[ERROR_BIN_OVERFLOW] = retire_accept && retire_overflow;
     error_next = error_reg;
     if (error_write) begin
-      error_next = error_next & ~(w_data_reg[ERROR_WIDTH-1:0] &{ERROR_WIDTH{w_strb_reg[0]}});
+      error_next = error_next & ~(write_data[ERROR_WIDTH-1:0] &{ERROR_WIDTH{write_strb[0]}});
     end
     error_next = error_next | error_set;
   end
@@ -525,12 +477,9 @@ module csw_regs #(
   };
 
   // READ DATA
-  reg [DATA_WIDTH-1:0] read_word;
-  reg                  read_mapped;
-
   always @(*) begin
     read_mapped = 1'b1;
-    case (ar_addr_reg)
+    case (read_addr)
       REG_ID: read_word = ID_VALUE;
       REG_VERSION: read_word = VERSION_VALUE;
       REG_CAPS0: read_word = caps0_word;
@@ -547,13 +496,6 @@ module csw_regs #(
         read_word   = shadow_read_data;
       end
     endcase
-  end
-
-  always @(posedge clk) begin
-    if (ar_held_reg) begin
-      rdata_reg <= read_word;
-      rresp_reg <= read_mapped ? RESP_OKAY : RESP_SLVERR;
-    end
   end
 
 endmodule

@@ -51,9 +51,6 @@ module csw_regs_queue #(
 
   localparam DATA_WIDTH = `CSW_AXIL_DATA_WIDTH;
   localparam WORD_ADDR_WIDTH = `CSW_AXIL_ADDR_WIDTH - 2;
-  localparam INDEX_WIDTH = $clog2(DEPTH);
-  localparam COUNT_WIDTH = INDEX_WIDTH + 1;
-  localparam [COUNT_WIDTH-1:0] FULL = DEPTH;
   localparam K_WIDTH = `CSW_K_WIDTH;
   localparam PAIRS_K_WIDTH = `CSW_MAX_PAIRS * `CSW_K_WIDTH;
 
@@ -92,22 +89,6 @@ module csw_regs_queue #(
   localparam DESC_K1 = DESC_TILE_HEIGHT + `CSW_DIM_WIDTH;
   localparam DESC_K2 = DESC_K1 + PAIRS_K_WIDTH;
   localparam DESC_ENTRY_WIDTH = DESC_K2 + PAIRS_K_WIDTH;
-  localparam QUEUE_PAIRS_WIDTH = DESC_ENTRY_WIDTH - DESC_K1;
-
-  // Write the bytes of a word whose strobe is set.
-  function [DATA_WIDTH-1:0] merge_bytes;
-    input [DATA_WIDTH-1:0] old_word;
-    input [DATA_WIDTH-1:0] new_word;
-    input [3:0] strobe;
-    integer byte_index;
-    begin
-      merge_bytes = old_word;
-      for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin
-        merge_bytes[byte_index*8+:8] = strobe[byte_index] ? new_word[byte_index*8+:8] :
-            old_word[byte_index*8+:8];
-      end
-    end
-  endfunction
 
   // SHADOW REGISTERS
   reg desc_mode_reg;
@@ -154,51 +135,44 @@ module csw_regs_queue #(
   // WRITE DECODE
   wire write_pair = (write_addr[WORD_ADDR_WIDTH-1:3] == REG_PAIR_PAGE);
   wire [2:0] write_pair_index = write_addr[2:0];
-  wire [DATA_WIDTH-1:0] pair_merged = merge_bytes(
-      {
-        18'd0, desc_k2_reg[write_pair_index], 2'd0, desc_k1_reg[write_pair_index]
-      },
-      write_data,
-      write_strb
-  );
+  wire [DATA_WIDTH-1:0] write_pair_word = {
+    18'd0, desc_k2_reg[write_pair_index], 2'd0, desc_k1_reg[write_pair_index]
+  };
 
+  // The bytes of the addressed word that the strobe leaves out keep their value.
+  reg [DATA_WIDTH-1:0] write_word;
   always @(*) begin
+    write_hit = 1'b1;
     case (write_addr)
-      REG_DESC_CTRL, REG_DESC_SRC_LO, REG_DESC_SRC_HI, REG_DESC_STRIDE, REG_DESC_ROI,
-      REG_DESC_DST_LO, REG_DESC_DST_HI, REG_DESC_BINS, REG_DESC_OFFSET, REG_DESC_TILES,
-      REG_DESC_TILE_SIZE:
-      write_hit = 1'b1;
-      default: write_hit = write_pair;
+      REG_DESC_CTRL: write_word = ctrl_word;
+      REG_DESC_SRC_LO: write_word = src_lo_word;
+      REG_DESC_SRC_HI: write_word = src_hi_word;
+      REG_DESC_STRIDE: write_word = stride_word;
+      REG_DESC_ROI: write_word = roi_word;
+      REG_DESC_DST_LO: write_word = dst_lo_word;
+      REG_DESC_DST_HI: write_word = dst_hi_word;
+      REG_DESC_BINS: write_word = bins_word;
+      REG_DESC_OFFSET: write_word = offset_word;
+      REG_DESC_TILES: write_word = tiles_word;
+      REG_DESC_TILE_SIZE: write_word = tile_size_word;
+      default: begin
+        write_hit  = write_pair;
+        write_word = write_pair_word;
+      end
     endcase
   end
 
   // SHADOW WRITES
-  wire [DATA_WIDTH-1:0] merged_ctrl = merge_bytes(ctrl_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_src_lo = merge_bytes(src_lo_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_src_hi = merge_bytes(src_hi_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_stride = merge_bytes(stride_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_roi = merge_bytes(roi_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_dst_lo = merge_bytes(dst_lo_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_dst_hi = merge_bytes(dst_hi_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_bins = merge_bytes(bins_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_offset = merge_bytes(offset_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_tiles = merge_bytes(tiles_word, write_data, write_strb);
-  wire [DATA_WIDTH-1:0] merged_tile_size = merge_bytes(tile_size_word, write_data, write_strb);
-  wire unused_merged = &{
-    1'b0,
-    merged_ctrl[31:24],
-    merged_ctrl[15:11],
-    merged_ctrl[1],
-    merged_src_hi[31:8],
-    merged_stride[31:24],
-    merged_dst_hi[31:8],
-    merged_bins[31:13],
-    merged_offset[31:16],
-    merged_tiles[31:29],
-    merged_tiles[15:13],
-    pair_merged[31:14],
-    pair_merged[7:6]
-  };
+  wire [DATA_WIDTH-1:0] merged;
+
+  csw_byte_merge #(
+      .DATA_WIDTH(DATA_WIDTH)
+  ) u_merge (
+      .old_word(write_word),
+      .new_word(write_data),
+      .strobe(write_strb),
+      .merged_word(merged)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -221,30 +195,30 @@ module csw_regs_queue #(
     end else if (write_fire) begin
       case (write_addr)
         REG_DESC_CTRL: begin
-          desc_mode_reg <= merged_ctrl[0];
-          desc_format_reg <= merged_ctrl[3:2];
-          desc_shift_reg <= merged_ctrl[7:4];
-          desc_pairs_m1_reg <= merged_ctrl[10:8];
-          desc_tag_reg <= merged_ctrl[23:16];
+          desc_mode_reg <= merged[0];
+          desc_format_reg <= merged[3:2];
+          desc_shift_reg <= merged[7:4];
+          desc_pairs_m1_reg <= merged[10:8];
+          desc_tag_reg <= merged[23:16];
         end
-        REG_DESC_SRC_LO: desc_src_reg[31:0] <= merged_src_lo;
-        REG_DESC_SRC_HI: desc_src_reg[39:32] <= merged_src_hi[7:0];
-        REG_DESC_STRIDE: desc_stride_reg <= merged_stride[`CSW_STRIDE_WIDTH-1:0];
+        REG_DESC_SRC_LO: desc_src_reg[31:0] <= merged;
+        REG_DESC_SRC_HI: desc_src_reg[39:32] <= merged[7:0];
+        REG_DESC_STRIDE: desc_stride_reg <= merged[`CSW_STRIDE_WIDTH-1:0];
         REG_DESC_ROI: begin
-          desc_width_reg  <= merged_roi[15:0];
-          desc_height_reg <= merged_roi[31:16];
+          desc_width_reg  <= merged[15:0];
+          desc_height_reg <= merged[31:16];
         end
-        REG_DESC_DST_LO: desc_dst_reg[31:0] <= merged_dst_lo;
-        REG_DESC_DST_HI: desc_dst_reg[39:32] <= merged_dst_hi[7:0];
-        REG_DESC_BINS:   desc_bins_reg <= merged_bins[`CSW_COUNT_WIDTH-1:0];
-        REG_DESC_OFFSET: desc_offset_reg <= merged_offset[`CSW_OFFSET_WIDTH-1:0];
+        REG_DESC_DST_LO: desc_dst_reg[31:0] <= merged;
+        REG_DESC_DST_HI: desc_dst_reg[39:32] <= merged[7:0];
+        REG_DESC_BINS:   desc_bins_reg <= merged[`CSW_COUNT_WIDTH-1:0];
+        REG_DESC_OFFSET: desc_offset_reg <= merged[`CSW_OFFSET_WIDTH-1:0];
         REG_DESC_TILES: begin
-          desc_tiles_x_reg <= merged_tiles[12:0];
-          desc_tiles_y_reg <= merged_tiles[28:16];
+          desc_tiles_x_reg <= merged[12:0];
+          desc_tiles_y_reg <= merged[28:16];
         end
         REG_DESC_TILE_SIZE: begin
-          desc_tile_width_reg  <= merged_tile_size[15:0];
-          desc_tile_height_reg <= merged_tile_size[31:16];
+          desc_tile_width_reg  <= merged[15:0];
+          desc_tile_height_reg <= merged[31:16];
         end
         default: begin
         end
@@ -260,8 +234,8 @@ module csw_regs_queue #(
         desc_k2_reg[pair_index] <= {K_WIDTH{1'b0}};
       end
     end else if (write_fire && write_pair) begin
-      desc_k1_reg[write_pair_index] <= pair_merged[5:0];
-      desc_k2_reg[write_pair_index] <= pair_merged[13:8];
+      desc_k1_reg[write_pair_index] <= merged[5:0];
+      desc_k2_reg[write_pair_index] <= merged[13:8];
     end
   end
 
@@ -292,21 +266,6 @@ module csw_regs_queue #(
   end
 
   // DESCRIPTOR QUEUE
-  // The entry under check stays in the queue until it is dispatched, so
-  // DESC_COUNT and the full test include it.
-  // The queue is held as two arrays, the scalar fields and the pair fields,
-  // because synthesis keeps an array in flops only up to 4,096 bits.
-  reg  [          DESC_K1-1:0] queue_fields_storage              [0:DEPTH-1];
-  reg  [QUEUE_PAIRS_WIDTH-1:0] queue_pairs_storage               [0:DEPTH-1];
-  reg  [      INDEX_WIDTH-1:0] queue_head_reg;
-  reg  [      INDEX_WIDTH-1:0] queue_tail_reg;
-  reg  [      COUNT_WIDTH-1:0] queue_count_reg;
-  wire                         push_accept = push && !queue_full;
-
-  assign queue_full   = (queue_count_reg == FULL);
-  assign push_dropped = push && queue_full;
-  assign queue_count  = queue_count_reg;
-
   reg [PAIRS_K_WIDTH-1:0] shadow_k1;
   reg [PAIRS_K_WIDTH-1:0] shadow_k2;
   always @(*) begin
@@ -337,62 +296,44 @@ module csw_regs_queue #(
     desc_mode_reg
   };
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      queue_head_reg  <= {INDEX_WIDTH{1'b0}};
-      queue_tail_reg  <= {INDEX_WIDTH{1'b0}};
-      queue_count_reg <= {COUNT_WIDTH{1'b0}};
-    end else begin
-      if (push_accept) begin
-        queue_tail_reg <= queue_tail_reg + 1'b1;
-      end
-      if (dispatch) begin
-        queue_head_reg <= queue_head_reg + 1'b1;
-      end
-      if (push_accept && !dispatch) begin
-        queue_count_reg <= queue_count_reg + 1'b1;
-      end else if (dispatch && !push_accept) begin
-        queue_count_reg <= queue_count_reg - 1'b1;
-      end
-    end
-  end
+  // The pair fields go in a second array of the queue.
+  wire [DESC_ENTRY_WIDTH-1:0] head_entry;
+  wire candidate_load;
+  wire [DESC_ENTRY_WIDTH-1:0] candidate_reg;
 
-  always @(posedge clk) begin
-    if (push_accept) begin
-      queue_fields_storage[queue_tail_reg] <= push_entry[DESC_K1-1:0];
-      queue_pairs_storage[queue_tail_reg]  <= push_entry[DESC_ENTRY_WIDTH-1:DESC_K1];
-    end
-  end
+  csw_desc_queue #(
+      .DEPTH(DEPTH),
+      .ENTRY_WIDTH(DESC_ENTRY_WIDTH),
+      .LOW_WIDTH(DESC_K1)
+  ) u_desc_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(push),
+      .push_entry(push_entry),
+      .dispatch(dispatch),
+      .push_dropped(push_dropped),
+      .queue_full(queue_full),
+      .queue_count(queue_count),
+      .head_entry(head_entry),
+      .candidate_load(candidate_load),
+      .candidate_valid(candidate_valid),
+      .candidate_entry(candidate_reg)
+  );
 
-  // CANDIDATE
-  // The head is copied into the candidate registers, checked over a few
-  // cycles, and drives the job context until it is dispatched.
-  reg                         candidate_valid_reg;
-  reg                         check_start_reg;
-  reg  [DESC_ENTRY_WIDTH-1:0] candidate_reg;
-  wire                        candidate_load = !candidate_valid_reg && (queue_count_reg != 0);
+  wire unused_head = &{1'b0, head_entry};
+
+  // CHECK START
+  // The check starts in the cycle after the head is copied into the candidate.
+  reg  check_start_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      candidate_valid_reg <= 1'b0;
       check_start_reg <= 1'b0;
     end else begin
       check_start_reg <= candidate_load;
-      if (candidate_load) begin
-        candidate_valid_reg <= 1'b1;
-      end else if (dispatch) begin
-        candidate_valid_reg <= 1'b0;
-      end
     end
   end
 
-  always @(posedge clk) begin
-    if (candidate_load) begin
-      candidate_reg <= {queue_pairs_storage[queue_head_reg], queue_fields_storage[queue_head_reg]};
-    end
-  end
-
-  assign candidate_valid = candidate_valid_reg;
   assign check_start = check_start_reg;
   assign candidate_mode = candidate_reg[DESC_MODE];
   assign candidate_format = candidate_reg[DESC_FORMAT+:`CSW_FORMAT_WIDTH];

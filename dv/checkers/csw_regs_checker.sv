@@ -1,22 +1,12 @@
-// Handshake, dispatch, completion and interrupt properties of csw_regs.
+// Read data, dispatch, completion and interrupt properties of csw_regs.
 module csw_regs_checker (
     input wire clk,
     input wire rst_n,
 
     // REGISTER SLAVE
-    input wire        s_axil_awvalid,
-    input wire        s_axil_awready,
-    input wire        s_axil_wvalid,
-    input wire        s_axil_wready,
-    input wire [ 1:0] s_axil_bresp,
-    input wire        s_axil_bvalid,
-    input wire        s_axil_bready,
-    input wire        s_axil_arvalid,
-    input wire        s_axil_arready,
     input wire [31:0] s_axil_rdata,
     input wire [ 1:0] s_axil_rresp,
     input wire        s_axil_rvalid,
-    input wire        s_axil_rready,
     input wire        irq,
     input wire        irq_condition,
 
@@ -49,39 +39,15 @@ module csw_regs_checker (
 );
 
   // RESET
-  assert_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready)
-  else $error("csw_regs: ready high in reset");
+  assert_push_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !job_push)
+  else $error("csw_regs: job_push high in reset");
 
-  assert_valid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid && !job_push)
-  else $error("csw_regs: valid high in reset");
-
-  // RESPONSE HOLD
-  assert_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
-  else $error("csw_regs: write response dropped or changed before bready");
-
-  assert_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(s_axil_rdata) &&
-      $stable(s_axil_rresp))
-  else $error("csw_regs: read response dropped or changed before rready");
-
-  assert_resp_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10)
-  else $error("csw_regs: write response neither OKAY nor SLVERR");
-
+  // READ DATA
   assert_slverr_data_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       s_axil_rvalid && s_axil_rresp == 2'b10 |-> s_axil_rdata == 32'd0)
   else $error("csw_regs: SLVERR with read data");
-
-  assert_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready)
-  else $error("csw_regs: second read accepted while a response waits");
 
   // DISPATCH
   assert_push_gated :

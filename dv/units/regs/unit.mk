@@ -1,6 +1,6 @@
-REGS_FILES := +incdir+rtl/include rtl/csw_regs_check.v rtl/csw_regs_done.v rtl/csw_regs_queue.v \
+REGS_FILES = +incdir+rtl/include $(REGS_COMMON_FILES) rtl/csw_regs_check.v rtl/csw_regs_queue.v \
   rtl/csw_regs.v dv/checkers/csw_regs_checker.sv dv/checkers/csw_regs_bind.sv \
-  dv/checkers/csw_regs_queue_checker.sv dv/checkers/csw_regs_queue_bind.sv dv/units/regs/csw_regs_tb.sv
+  dv/units/regs/csw_regs_tb.sv
 REGS_LARGE := -GLANES=16 -GAXI_DATA_WIDTH=256 -GSHARED_BINS=4096 -GBANKS=16 -GPRIV_BINS=256
 REGS_SMALL := -GLANES=4 -GAXI_DATA_WIDTH=64 -GSHARED_BINS=1024 -GBANKS=8 -GPRIV_BINS=64
 REGS_SCENARIOS := access queue dispatch check done reset random
