@@ -111,8 +111,8 @@ that completes its AR handshake.
 Offset     Name                Access  Fields
 =========  ==================  ======  =====================================================
 ``0x000``  ``ID``              RO      ``0x4353434C``
-``0x004``  ``VERSION``         RO      [15:0] ``MINOR`` = 1, [31:16] ``MAJOR`` = 0,
-                                       ``0x00000001`` before the first release
+``0x004``  ``VERSION``         RO      [15:0] ``MINOR`` = 0, [31:16] ``MAJOR`` = 1,
+                                       ``0x00010000``
 ``0x008``  ``CAPS0``           RO      [15:0] ``LABELS``, [23:16] ``LANES``
 ``0x00C``  ``CAPS1``           RO      [15:0] ``MAX_WIDTH``, [31:16] ``MAX_HEIGHT``
 ``0x010``  ``IRQ_ENABLE``      RW      [0] ``DONE``, [1] ``ERROR``

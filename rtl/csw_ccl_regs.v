@@ -92,8 +92,8 @@ module csw_ccl_regs #(
 
   // CONSTANT REGISTERS
   localparam [DATA_WIDTH-1:0] ID_VALUE = 32'h4353_434C;
-  localparam [15:0] VERSION_MAJOR = 16'd0;
-  localparam [15:0] VERSION_MINOR = 16'd1;
+  localparam [15:0] VERSION_MAJOR = 16'd1;
+  localparam [15:0] VERSION_MINOR = 16'd0;
   localparam [DATA_WIDTH-1:0] VERSION_VALUE = {VERSION_MAJOR, VERSION_MINOR};
   localparam [7:0] CAPS_LANES = LANES[7:0];
   localparam [15:0] CAPS_LABELS = LABELS[15:0];

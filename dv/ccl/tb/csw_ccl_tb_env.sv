@@ -563,7 +563,7 @@ package csw_ccl_tb_env_pkg;
 
       // Identification
       registers.expect_value(REG_ID, 32'h4353_434C, "ID");
-      registers.expect_value(REG_VERSION, 32'h0000_0001, "VERSION");
+      registers.expect_value(REG_VERSION, 32'h0001_0000, "VERSION");
       registers.expect_value(REG_CAPS0, {8'd0, 8'(LANES), 16'(LABELS)}, "CAPS0");
       registers.expect_value(REG_CAPS1, {16'(MAX_HEIGHT), 16'(MAX_WIDTH)}, "CAPS1");
 

@@ -276,7 +276,7 @@ module tb #(
     waiting = (model_done.size() != 0);
     case ({addr[11:2], 2'b00})
       ID: value = 32'h4353_434C;
-      VERSION: value = 32'h0000_0001;
+      VERSION: value = 32'h0001_0000;
       CAPS0: value = {8'd0, 8'(LANES), 16'(LABELS)};
       CAPS1: value = {16'(MAX_HEIGHT), 16'(MAX_WIDTH)};
       IRQ_ENABLE: value = {30'd0, model_irq_enable};
