@@ -1,4 +1,4 @@
-// Register slave driver and error log shared by the top-level testbenches.
+// Register slave drivers and error log shared by the testbenches.
 package csw_register_pkg;
 
   localparam bit [1:0] RESP_OKAY = 2'b00;
@@ -141,6 +141,98 @@ package csw_register_pkg;
       if (value != expected) begin
         csw_log::error($sformatf("%s reads %h, expected %h", name, value, expected));
       end
+    endtask
+  endclass
+
+  // REGISTER UNIT DRIVER
+  // The register unit testbenches drive from the falling edge, with random
+  // valid and ready delays and a random order of write address and data, and
+  // check that every response is held until it is taken.
+  class csw_register_unit_driver;
+    virtual csw_axil_if vif;
+    int ready_delay_max = 2;
+    int valid_delay_max = 2;
+    int write_order = -1;  // address and data order, random when negative
+
+    function new(virtual csw_axil_if vif);
+      this.vif = vif;
+    endfunction
+
+    // Master outputs low, as in reset
+    function void idle();
+      vif.awvalid = 0;
+      vif.wvalid  = 0;
+      vif.arvalid = 0;
+      vif.bready  = 0;
+      vif.rready  = 0;
+      vif.awaddr  = 0;
+      vif.awprot  = 0;
+      vif.wdata   = 0;
+      vif.wstrb   = 0;
+      vif.araddr  = 0;
+      vif.arprot  = 0;
+    endfunction
+
+    task write(input bit [11:0] address, input bit [31:0] data, input bit [3:0] strobe,
+               output bit [1:0] response);
+      int order;
+      order = (write_order < 0) ? $urandom_range(0, 2) : write_order;
+      @(negedge vif.clk);
+      fork
+        begin
+          if (order == 2) repeat ($urandom_range(1, valid_delay_max + 1)) @(negedge vif.clk);
+          vif.awaddr  = address;
+          vif.awprot  = 3'($urandom());
+          vif.awvalid = 1;
+          do @(posedge vif.clk); while (!vif.awready);
+          @(negedge vif.clk);
+          vif.awvalid = 0;
+          vif.awaddr  = 12'($urandom());
+        end
+        begin
+          if (order == 1) repeat ($urandom_range(1, valid_delay_max + 1)) @(negedge vif.clk);
+          vif.wdata  = data;
+          vif.wstrb  = strobe;
+          vif.wvalid = 1;
+          do @(posedge vif.clk); while (!vif.wready);
+          @(negedge vif.clk);
+          vif.wvalid = 0;
+          vif.wdata  = $urandom();
+          vif.wstrb  = 4'($urandom());
+        end
+      join
+      while (!vif.bvalid) @(negedge vif.clk);
+      repeat ($urandom_range(0, ready_delay_max)) begin
+        @(negedge vif.clk);
+        if (!vif.bvalid) csw_log::error($sformatf("bvalid dropped before bready at %0t", $time));
+      end
+      vif.bready = 1;
+      response = vif.bresp;
+      @(negedge vif.clk);
+      vif.bready = 0;
+    endtask
+
+    // The data and response are taken in the cycle of the handshake.
+    task read(input bit [11:0] address, output bit [31:0] data, output bit [1:0] response);
+      @(negedge vif.clk);
+      repeat ($urandom_range(0, valid_delay_max)) @(negedge vif.clk);
+      vif.araddr  = address;
+      vif.arprot  = 3'($urandom());
+      vif.arvalid = 1;
+      do @(posedge vif.clk); while (!vif.arready);
+      @(negedge vif.clk);
+      vif.arvalid = 0;
+      vif.araddr  = 12'($urandom());
+      while (!vif.rvalid) @(negedge vif.clk);
+      repeat ($urandom_range(0, ready_delay_max)) begin
+        @(negedge vif.clk);
+        if (!vif.rvalid) csw_log::error($sformatf("rvalid dropped before rready at %0t", $time));
+      end
+      vif.rready = 1;
+      data = vif.rdata;
+      response = vif.rresp;
+      @(negedge vif.clk);
+      vif.rready = 0;
     endtask
   endclass
 

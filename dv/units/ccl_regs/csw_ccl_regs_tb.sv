@@ -8,6 +8,7 @@ module tb #(
     parameter LABELS = 1024,
     parameter SCENARIO = 0
 ) ();
+  import csw_register_pkg::*;
 
   localparam SCENARIO_ACCESS = 0;
   localparam SCENARIO_QUEUE = 1;
@@ -56,23 +57,7 @@ module tb #(
   always #1.3 clk = !clk;
 
   // DUT SIGNALS
-  reg  [11:0] awaddr = 0;
-  reg         awvalid = 0;
-  wire        awready;
-  reg  [31:0] wdata = 0;
-  reg  [ 3:0] wstrb = 0;
-  reg         wvalid = 0;
-  wire        wready;
-  wire [ 1:0] bresp;
-  wire        bvalid;
-  reg         bready = 0;
-  reg  [11:0] araddr = 0;
-  reg         arvalid = 0;
-  wire        arready;
-  wire [31:0] rdata;
-  wire [ 1:0] rresp;
-  wire        rvalid;
-  reg         rready = 0;
+  csw_axil_if bus (.clk(clk));
   wire        irq;
 
   wire        job_push;
@@ -108,25 +93,25 @@ module tb #(
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .s_axil_awaddr(awaddr),
-      .s_axil_awprot(3'd0),
-      .s_axil_awvalid(awvalid),
-      .s_axil_awready(awready),
-      .s_axil_wdata(wdata),
-      .s_axil_wstrb(wstrb),
-      .s_axil_wvalid(wvalid),
-      .s_axil_wready(wready),
-      .s_axil_bresp(bresp),
-      .s_axil_bvalid(bvalid),
-      .s_axil_bready(bready),
-      .s_axil_araddr(araddr),
-      .s_axil_arprot(3'd0),
-      .s_axil_arvalid(arvalid),
-      .s_axil_arready(arready),
-      .s_axil_rdata(rdata),
-      .s_axil_rresp(rresp),
-      .s_axil_rvalid(rvalid),
-      .s_axil_rready(rready),
+      .s_axil_awaddr(bus.awaddr),
+      .s_axil_awprot(bus.awprot),
+      .s_axil_awvalid(bus.awvalid),
+      .s_axil_awready(bus.awready),
+      .s_axil_wdata(bus.wdata),
+      .s_axil_wstrb(bus.wstrb),
+      .s_axil_wvalid(bus.wvalid),
+      .s_axil_wready(bus.wready),
+      .s_axil_bresp(bus.bresp),
+      .s_axil_bvalid(bus.bvalid),
+      .s_axil_bready(bus.bready),
+      .s_axil_araddr(bus.araddr),
+      .s_axil_arprot(bus.arprot),
+      .s_axil_arvalid(bus.arvalid),
+      .s_axil_arready(bus.arready),
+      .s_axil_rdata(bus.rdata),
+      .s_axil_rresp(bus.rresp),
+      .s_axil_rvalid(bus.rvalid),
+      .s_axil_rready(bus.rready),
       .irq(irq),
       .job_push(job_push),
       .job_empty(job_empty),
@@ -387,7 +372,7 @@ module tb #(
   always @(negedge clk) begin
     #0.1;
     if (!rst_n) begin
-      if (awready || wready || bvalid || arready || rvalid || job_push)
+      if (bus.awready || bus.wready || bus.bvalid || bus.arready || bus.rvalid || job_push)
         fail("a ready or valid output is high in reset");
       model_reset();
       read_snapshot_due = 0;
@@ -478,91 +463,38 @@ module tb #(
 
       model_error = (model_error & ~clear) | set;
 
-      if (arvalid && arready) begin
-        read_addr = araddr;
+      if (bus.arvalid && bus.arready) begin
+        read_addr = bus.araddr;
         read_snapshot_due = 1;
       end
     end
   end
 
   // ---------------------------------------------------------------------
-  // AXI-LITE MASTER
+  // REGISTER ACCESS
   // ---------------------------------------------------------------------
 
-  int ready_delay_max = 2;
-  int valid_delay_max = 2;
-  int write_order = -1;  // AW and W order, random when negative
+  csw_register_unit_driver driver;
 
   task automatic axil_write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strobe,
                             output bit [1:0] resp);
-    int order;
-    order = (write_order < 0) ? $urandom_range(0, 2) : write_order;
-    @(negedge clk);
     write_addr = addr;
     write_data = data;
     write_strobe = strobe;
-    fork
-      begin
-        if (order == 2) repeat ($urandom_range(1, valid_delay_max + 1)) @(negedge clk);
-        awaddr  = addr;
-        awvalid = 1;
-        do @(posedge clk); while (!awready);
-        @(negedge clk);
-        awvalid = 0;
-        awaddr  = 12'($urandom);
-      end
-      begin
-        if (order == 1) repeat ($urandom_range(1, valid_delay_max + 1)) @(negedge clk);
-        wdata  = data;
-        wstrb  = strobe;
-        wvalid = 1;
-        do @(posedge clk); while (!wready);
-        @(negedge clk);
-        wvalid = 0;
-        wdata  = $urandom;
-        wstrb  = 4'($urandom);
-      end
-    join
-    while (!bvalid) @(negedge clk);
-    repeat ($urandom_range(0, ready_delay_max)) begin
-      @(negedge clk);
-      if (!bvalid) fail("bvalid dropped before bready");
-    end
-    bready = 1;
-    resp = bresp;
-    @(negedge clk);
-    bready = 0;
+    driver.write(addr, data, strobe, resp);
   endtask
 
   task automatic axil_read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    @(negedge clk);
-    repeat ($urandom_range(0, valid_delay_max)) @(negedge clk);
-    araddr  = addr;
-    arvalid = 1;
-    do @(posedge clk); while (!arready);
-    @(negedge clk);
-    arvalid = 0;
-    araddr  = 12'($urandom);
-    while (!rvalid) @(negedge clk);
-    repeat ($urandom_range(0, ready_delay_max)) begin
-      @(negedge clk);
-      if (!rvalid) fail("rvalid dropped before rready");
-    end
-    rready = 1;
-    data = rdata;
-    resp = rresp;
+    driver.read(addr, data, resp);
     if (!read_expected_valid) begin
       fail("read data without a snapshot");
     end else begin
       if (resp !== (read_expected[32] ? OKAY : SLVERR))
-        fail($sformatf(
-             "read 0x%03x: resp %0d, expected mapped %0b", addr, resp, read_expected[32]));
+        fail($sformatf("read 0x%03x: resp %0d, expected mapped %0b", addr, resp, read_expected[32]));
       if (data !== read_expected[31:0])
         fail($sformatf("read 0x%03x: 0x%08x, expected 0x%08x", addr, data, read_expected[31:0]));
     end
     read_expected_valid = 0;
-    @(negedge clk);
-    rready = 0;
   endtask
 
   task automatic write_check(input bit [11:0] addr, input bit [31:0] data,
@@ -717,11 +649,7 @@ module tb #(
   task automatic reset_dut(input int cycles = 4);
     @(negedge clk);
     rst_n = 0;
-    awvalid = 0;
-    wvalid = 0;
-    arvalid = 0;
-    bready = 0;
-    rready = 0;
+    driver.idle();
     read_expected_valid = 0;
     repeat (cycles) @(negedge clk);
     rst_n = 1;
@@ -1021,7 +949,7 @@ module tb #(
         race_push++;
         if (model_queue.size() == QUEUE_DEPTH) race_full_push++;
       end
-      if (arvalid && arready && write_addr[11:2] == araddr[11:2]) race_read_write++;
+      if (bus.arvalid && bus.arready && write_addr[11:2] == bus.araddr[11:2]) race_read_write++;
     end
   end
 
@@ -1047,9 +975,9 @@ module tb #(
     read_check(STATUS);
     // W1C of an ERROR bit against the retirement that sets it again. Short
     // channel delays keep the write within the swept window.
-    valid_delay_max = 0;
-    ready_delay_max = 0;
-    write_order = 0;
+    driver.valid_delay_max = 0;
+    driver.ready_delay_max = 0;
+    driver.write_order = 0;
     auto_retire = 0;
     flag_percent = 100;
     for (int delay = 0; delay < 10; delay++) begin
@@ -1161,9 +1089,9 @@ module tb #(
       join
     end
     // Interrupt enables
-    valid_delay_max = 2;
-    ready_delay_max = 2;
-    write_order = -1;
+    driver.valid_delay_max = 2;
+    driver.ready_delay_max = 2;
+    driver.write_order = -1;
     flag_percent = 30;
     for (int e = 0; e < 4; e++) begin
       write_check(IRQ_ENABLE, 32'(e), 4'h1);
@@ -1191,30 +1119,30 @@ module tb #(
     write_addr = IRQ_ENABLE;
     write_data = 32'h0000_0003;
     write_strobe = 4'hF;
-    awaddr = IRQ_ENABLE;
-    awvalid = 1;
-    wdata = 32'h0000_0003;
-    wstrb = 4'hF;
-    wvalid = 1;
-    araddr = ID;
-    arvalid = 1;
+    bus.awaddr = IRQ_ENABLE;
+    bus.awvalid = 1;
+    bus.wdata = 32'h0000_0003;
+    bus.wstrb = 4'hF;
+    bus.wvalid = 1;
+    bus.araddr = ID;
+    bus.arvalid = 1;
     #0.5;
-    if (!awready || !wready || !arready) fail("slave not ready in the first cycle after reset");
+    if (!bus.awready || !bus.wready || !bus.arready) fail("slave not ready in the first cycle after reset");
     @(negedge clk);
-    awvalid = 0;
-    wvalid = 0;
-    arvalid = 0;
-    while (!rvalid) @(negedge clk);
-    if (rdata !== 32'h4353_434C || rresp !== OKAY) fail("first read after reset");
-    rready = 1;
+    bus.awvalid = 0;
+    bus.wvalid = 0;
+    bus.arvalid = 0;
+    while (!bus.rvalid) @(negedge clk);
+    if (bus.rdata !== 32'h4353_434C || bus.rresp !== OKAY) fail("first read after reset");
+    bus.rready = 1;
     @(negedge clk);
-    rready = 0;
+    bus.rready = 0;
     read_expected_valid = 0;
-    while (!bvalid) @(negedge clk);
-    if (bresp !== OKAY) fail("first write after reset");
-    bready = 1;
+    while (!bus.bvalid) @(negedge clk);
+    if (bus.bresp !== OKAY) fail("first write after reset");
+    bus.bready = 1;
     @(negedge clk);
-    bready = 0;
+    bus.bready = 0;
     read_check(IRQ_ENABLE);
   endtask
 
@@ -1265,18 +1193,18 @@ module tb #(
     write_addr = DESC_PUSH;
     write_data = 32'h1;
     write_strobe = 4'h1;
-    awaddr = DESC_PUSH;
-    awvalid = 1;
-    wdata = 32'h1;
-    wstrb = 4'h1;
-    wvalid = 1;
+    bus.awaddr = DESC_PUSH;
+    bus.awvalid = 1;
+    bus.wdata = 32'h1;
+    bus.wstrb = 4'h1;
+    bus.wvalid = 1;
     @(negedge clk);
-    awvalid = 0;
-    wvalid = 0;
-    while (!bvalid) @(negedge clk);
-    bready = 1;
+    bus.awvalid = 0;
+    bus.wvalid = 0;
+    while (!bus.bvalid) @(negedge clk);
+    bus.bready = 1;
     @(negedge clk);
-    bready = 0;
+    bus.bready = 0;
     read_check(STATUS);
     drain();
     pop_all();
@@ -1312,6 +1240,8 @@ module tb #(
 
   // MAIN
   initial begin
+    driver = new(bus);
+    driver.idle();
     model_reset();
     dispatch_count = 0;
     retire_count = 0;
@@ -1326,6 +1256,7 @@ module tb #(
       default: scenario_random();
     endcase
     wait_cycles(10);
+    errors += csw_log::errors;
     $display("scenario %0d: %0d dispatches, %0d retirements, %0d errors", SCENARIO,
              dispatch_count, retire_count, errors);
     if (errors == 0) begin

@@ -1,4 +1,4 @@
-CCL_REGS_FILES = +incdir+rtl/include $(REGS_COMMON_FILES) rtl/csw_ccl_regs_queue.v \
+CCL_REGS_FILES = +incdir+rtl/include $(REGS_COMMON_FILES) $(REGS_COMMON_TB_FILES) rtl/csw_ccl_regs_queue.v \
   rtl/csw_ccl_regs.v dv/ccl/checkers/csw_ccl_regs_checker.sv dv/ccl/checkers/csw_ccl_regs_bind.sv \
   dv/units/ccl_regs/csw_ccl_regs_tb.sv
 CCL_REGS_SHIPPED := -GLANES=16 -GAXI_DATA_WIDTH=256 -GMAX_WIDTH=4096 -GMAX_HEIGHT=4096 -GLABELS=1024

@@ -1,4 +1,4 @@
-REGS_FILES = +incdir+rtl/include $(REGS_COMMON_FILES) rtl/csw_regs_check.v rtl/csw_regs_queue.v \
+REGS_FILES = +incdir+rtl/include $(REGS_COMMON_FILES) $(REGS_COMMON_TB_FILES) rtl/csw_regs_check.v rtl/csw_regs_queue.v \
   rtl/csw_regs.v dv/checkers/csw_regs_checker.sv dv/checkers/csw_regs_bind.sv \
   dv/units/regs/csw_regs_tb.sv
 REGS_LARGE := -GLANES=16 -GAXI_DATA_WIDTH=256 -GSHARED_BINS=4096 -GBANKS=16 -GPRIV_BINS=256
