@@ -70,7 +70,10 @@ Field                   Width  Meaning                               Used by
 ``job_dst_base``        40     output base, 64-byte aligned          out
 ======================  =====  ====================================  ======================
 
-The completion entry in csw_ccl_regs keeps the tag and the configuration
+csw_ccl_regs takes its AXI4-Lite slave (csw_axil_slave), byte merge
+(csw_byte_merge), descriptor queue (csw_desc_queue) and completion entries
+(csw_done_queue) from ``rtl/common``, the same modules as csw_regs of
+Coswig-HIST. The completion entry keeps the tag and the configuration
 error. csw_ccl_out reports each retirement on ``retire_*`` (below), one
 cycle each, in job order, and csw_ccl_regs always takes it, because the
 entry was reserved at dispatch.

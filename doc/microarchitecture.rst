@@ -52,10 +52,12 @@ four are high. A unit pops its context when it has finished the job (at the
 job's marker, or at retirement for csw_out).
 
 Inside csw_regs, the ``job_*`` fields come from the candidate register of
-csw_regs_queue, which also holds the shadow registers and the descriptor
-queue, and from the verdict of csw_regs_check. csw_regs itself keeps the
-slave, the dispatch gating, the completion entries (csw_regs_done) and the
-interrupt.
+the descriptor queue (csw_desc_queue inside csw_regs_queue, which also holds
+the shadow registers) and from the verdict of csw_regs_check. csw_regs
+itself keeps the register map, the dispatch gating and the interrupt. Its
+AXI4-Lite slave (csw_axil_slave), byte merge (csw_byte_merge) and
+completion entries (csw_done_queue) are common modules in ``rtl/common``,
+shared with csw_ccl_regs of Coswig-CCL.
 
 =======================  ======  ================================================
 Signal                   Width   Meaning

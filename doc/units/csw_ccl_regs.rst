@@ -4,14 +4,18 @@ csw_ccl_regs design notes
 csw_ccl_regs is the software face of Coswig-CCL. It holds the AXI4-Lite
 slave, the descriptor shadow registers, the 8-entry descriptor queue, the
 descriptor check, the dispatcher, the 8-entry completion queue, the sticky
-errors and ``irq``. It follows the structure of csw_regs in Coswig-HIST but
-shares no file with it. The RTL is split into three modules:
+errors and ``irq``. It has two modules of its own:
 
-* ``csw_ccl_regs``: the slave, ``IRQ_ENABLE``, dispatch, sticky errors, the
-  interrupt and the read multiplexer.
-* ``csw_ccl_regs_queue``: the descriptor shadow registers, the descriptor
-  queue and the checked candidate that drives the job context.
-* ``csw_ccl_regs_done``: the completion entries.
+* ``csw_ccl_regs``: the register map, ``IRQ_ENABLE``, dispatch, the
+  completion record, sticky errors, the interrupt and the read multiplexer.
+* ``csw_ccl_regs_queue``: the descriptor shadow registers, their decode and
+  the descriptor check.
+
+The channel logic, the byte merge and the two queues are the common modules
+that csw_regs in Coswig-HIST uses too, each with its own notes:
+``csw_axil_slave`` (instance ``u_slave``), ``csw_byte_merge`` and
+``csw_desc_queue`` (in csw_ccl_regs_queue) and ``csw_done_queue``
+(instance ``u_done``).
 
 Software sees the register map through ``include/csw_ccl_regs.h``.
 
@@ -50,8 +54,8 @@ the last two bound the descriptor check.
 Register slave
 --------------
 
-The slave takes one write and one read at a time. AW and W each have a
-holding register, so either may arrive first. A write takes effect at the
+The slave is csw_axil_slave. It takes one write and one read at a time.
+AW and W each have a holding register, so either may arrive first. A write takes effect at the
 clock edge after both are held and no write response is waiting, and
 ``bvalid`` rises at that same edge. AW and W of the next write are accepted
 while a response waits, but the write itself waits until the response is
@@ -80,9 +84,9 @@ An address that neither module claims answers SLVERR.
 Descriptor queue and check
 --------------------------
 
-A push copies the shadow registers (228 bits) into the queue. The queue is
-eight entries of flops (1,824 bits), below the size that goes to a RAM
-macro. The head entry is checked as it is copied into the candidate
+A push copies the shadow registers (228 bits) into csw_desc_queue. The
+queue is eight entries of flops (1,824 bits), below the size that goes to a
+RAM macro. The head entry is checked as it is copied into the candidate
 register, and the candidate and its verdict drive the ``job_*`` wires until
 dispatch. The candidate stays in the queue until then, so ``DESC_COUNT``
 counts it and the queue never holds more than eight descriptors.
@@ -125,8 +129,8 @@ candidate register, and ``job_empty`` is the registered verdict.
 Completion and errors
 ---------------------
 
-A completion entry is reserved at dispatch with the tag and the
-configuration error, filled at retirement with the other four flags and the
+The entries are a csw_done_queue. An entry is reserved at dispatch with the
+tag and the configuration error, filled at retirement with the other four flags and the
 three counts, and freed by a pop. At most eight jobs lie between dispatch
 and pop, so csw_ccl_out never has to wait to retire. ``retire_valid``
 makes the oldest pending entry the newest record behind ``DONE_HEAD`` and
@@ -193,15 +197,16 @@ Test                       Content
 ``ccl-regs-reset-small``   the reset test with ``LABELS`` 8
 =========================  ==============================================================
 
-The bound checker ``csw_ccl_regs_checker`` asserts low ready and valid in
-reset, held responses, SLVERR data, one read at a time, dispatch gating, a
-single-cycle ``job_push``, no full job from a descriptor with a zero size or
+The driver of the slave, with its checks that ``bvalid`` and ``rvalid``
+are held until taken, is ``csw_register_unit_driver`` in
+``dv/common/csw_register_pkg.sv``, shared with the HIST register testbench.
+
+The bound checker ``csw_ccl_regs_checker`` asserts a low ``job_push`` in
+reset, SLVERR data, dispatch gating, a single-cycle ``job_push``, no full job from a descriptor with a zero size or
 a misaligned base, a stable context before dispatch, the bounds of both
 queues, a push into a full queue dropped, no retirement without a pending
 job, sticky ``ERROR`` bits and the interrupt timing. It also covers push
 with dispatch, push into a full queue with dispatch, and W1C with
-retirement.
-
-All nine tests pass in the simulator (``make test-ccl-regs-NAME``). The
-``ccl-regs-done`` testbench was also built and run under Verilator once by
-hand with the same result.
+retirement. The checkers of the common modules are bound inside the unit
+and assert the channel rules, the descriptor queue and the completion queue
+(see their notes).

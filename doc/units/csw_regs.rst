@@ -4,14 +4,18 @@ csw_regs design notes
 csw_regs is the block's software face. It holds the AXI4-Lite slave, the
 descriptor shadow registers, the 16-entry descriptor queue, the descriptor
 check, the dispatcher, the 16-entry completion queue, the sticky errors and
-``irq``. The RTL is split into four modules:
+``irq``. The RTL is split into three modules of its own:
 
-* ``csw_regs``: the slave, the global registers, dispatch, sticky errors and
-  the interrupt.
-* ``csw_regs_queue``: the descriptor shadow registers, the descriptor queue
-  and the candidate that drives the job context.
+* ``csw_regs``: the register map, the global registers, dispatch, the
+  completion record, sticky errors and the interrupt.
+* ``csw_regs_queue``: the descriptor shadow registers and their decode.
 * ``csw_regs_check``: the field rules and the bin-count product.
-* ``csw_regs_done``: the completion entries.
+
+The channel logic, the byte merge and the two queues are common modules
+that csw_ccl_regs in Coswig-CCL uses as well, each with its own notes:
+``csw_axil_slave`` (instance ``u_slave``), ``csw_byte_merge`` (one in
+csw_regs and one in csw_regs_queue), ``csw_desc_queue`` (in csw_regs_queue)
+and ``csw_done_queue`` (instance ``u_done``).
 
 Software sees the register map through ``include/csw_regs.h``.
 
@@ -40,8 +44,8 @@ index, private, out readies                      be high for ``job_push``
 Register slave
 --------------
 
-The slave takes one write and one read at a time. AW and W each have a
-holding register, so either may arrive first. A write takes effect at the
+The slave is csw_axil_slave. It takes one write and one read at a time.
+AW and W each have a holding register, so either may arrive first. A write takes effect at the
 clock edge after both are held and no write response is waiting, and
 ``bvalid`` rises at that same edge. AW and W of the next write are accepted
 while a response waits, but the write itself waits for the response to be
@@ -88,13 +92,15 @@ Port                        Dir   Width       Use
 ``candidate_*``             out   field       descriptor fields of the candidate
 ==========================  ====  ==========  =============================================
 
-A push copies the shadow registers (337 bits) into the queue. The head
-entry is copied into a candidate register, checked, and drives the
+A push copies the shadow registers (337 bits) into csw_desc_queue. The
+head entry is copied into a candidate register, checked, and drives the
 ``job_*`` wires until it is dispatched. It stays in the queue until then,
 so ``DESC_COUNT`` counts it and the queue never holds more than 16
 descriptors. The queue is held as two arrays in flops, the scalar fields
-(241 bits an entry) and the pairs (96 bits), because synthesis refuses an
-array in flops above 4,096 bits. Cycle numbers below count from a dispatch
+(241 bits an entry) and the pairs (96 bits), because synthesis maps an
+array above 4,096 bits to a RAM macro. The byte merge of a descriptor write
+takes the addressed word from a multiplexer on ``write_addr``, so one merge
+serves every word and pair. Cycle numbers below count from a dispatch
 cycle, with a second descriptor already queued.
 
 =====  ==========  ==============================================================
@@ -144,8 +150,9 @@ and pop.
 Completion and errors
 ---------------------
 
-Each entry holds the tag, the path and the configuration error from
-dispatch, and the read, write and overflow flags from retirement.
+The entries are a csw_done_queue. Each holds the tag, the path and the
+configuration error from dispatch, and the read, write and overflow flags
+from retirement.
 ``retire_valid`` fills the oldest pending entry, makes it the newest record
 at ``DONE_HEAD``, and sets the matching ``ERROR`` bits. A retirement with no
 job in flight is dropped, and the checker flags it. In one cycle a W1C
@@ -187,11 +194,16 @@ Test (large, small)      Content
 ``regs-random-*``        400 random register operations under random readies
 =======================  ==============================================================
 
-The bound checker ``csw_regs_checker`` asserts low ready and valid in reset,
-held responses, SLVERR data, dispatch gating, set state, the completion
-bound, a stable context before dispatch and the interrupt timing.
-``csw_regs_queue_checker`` is bound to csw_regs_queue and asserts the
-descriptor queue bound and that a push into a full queue is dropped.
+The driver of the slave, with its checks that ``bvalid`` and ``rvalid``
+are held until taken, is ``csw_register_unit_driver`` in
+``dv/common/csw_register_pkg.sv``, which the CCL register testbench uses as
+well.
+
+The bound checker ``csw_regs_checker`` asserts a low ``job_push`` in reset,
+SLVERR data, dispatch gating, set state, the completion bound, a stable
+context before dispatch and the interrupt timing. The checkers of the
+common modules are bound inside the unit and assert the channel rules, the
+descriptor queue and the completion queue (see their notes).
 
 The 14 tests run in ``make test`` and again under Verilator in
-``make coverage``. All 14 passed in the simulator on commit ``8d0e302``.
+``make coverage``.
