@@ -1,6 +1,9 @@
 #!/usr/bin/env bash
 # Only exit 0 is a pass: 1 is a difference, and 2 or more is no answer.
 # EQUIV_BUDGET_S sets the wall-clock budget in seconds (900 by default).
+# EQUIV_RESET names an active-low reset that both designs are held in for
+# two cycles before they are compared. It is needed when the netlist comes
+# from other RTL, whose registers the synthesis hints do not relate.
 set -u
 top=$1
 file_list=$2
@@ -54,6 +57,9 @@ budget_wall_s: ${EQUIV_BUDGET_S:-900}
 report_json: 'report.json'
 log_file: 'equiv.log'
 EOF
+if [ -n "${EQUIV_RESET:-}" ]; then
+  printf "reset: {%s: 0}\nreset_cycles: 2\n" "$EQUIV_RESET" >> "$work/job.yaml"
+fi
 
 cd "$work" && eqcheck --config job.yaml > run.log 2>&1
 status=$?

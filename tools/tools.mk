@@ -34,6 +34,11 @@ equiv_check = tools/equiv.sh $(1) $(2) $(3) $(4) $(5) $(6)
 # a wall-clock budget of SECONDS in place of 900; a run out of budget exits 2
 equiv_check_within = env EQUIV_BUDGET_S=$(1) tools/equiv.sh $(2) $(3) $(4) $(5) $(6)
 
+# $(call equiv_check_after_reset,SECONDS,TOP,FILE_LIST,NETLIST,STAGES_DIR,WORK_DIR[,NAME=VALUE ..]):
+# the same for a netlist synthesized from other RTL, compared after both hold rst_n low, with a
+# wall-clock budget of SECONDS
+equiv_check_after_reset = env EQUIV_RESET=rst_n EQUIV_BUDGET_S=$(1) tools/equiv.sh $(2) $(3) $(4) $(5) $(6) $(7)
+
 # Tools the continuous integration checks need
 TOOL_COMMANDS := poppy gatesyn
 .PHONY: tool-check
