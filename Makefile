@@ -220,5 +220,56 @@ pnr-%:
 mutants:
 	@BUILD=$(BUILD) SIM_ASSERT_MESSAGE='$(SIM_ASSERT_MESSAGE)' mutants/run.sh $(MUTANTS)
 
+# REGISTER UNIT EQUIVALENCE (outside continuous integration)
+# The register units took their AXI4-Lite slave, byte merge and queues from
+# rtl/common at the commit after REGS_EQUIV_BASE, a change meant to keep their
+# behaviour. Each run synthesizes the unit of REGS_EQUIV_BASE with the
+# parameters of its build and proves the current RTL equal to that netlist.
+# The CCL base takes the VERSION value of its first release (1.0), the one
+# change of behaviour that followed.
+REGS_EQUIV_BASE := 304c254
+REGS_EQUIV_RUNS := csw_regs.large csw_regs.small csw_ccl_regs.ccl
+REGS_EQUIV_DIR = $(BUILD)/regs-equiv
+REGS_EQUIV_SECONDS ?= 3600
+
+.PHONY: regs-equiv regs-equiv-base
+regs-equiv: regs-equiv-base
+	-@$(MAKE) --no-print-directory -k -j$(words $(REGS_EQUIV_RUNS)) \
+	  $(addprefix regs-equiv-,$(REGS_EQUIV_RUNS))
+	@status=0; \
+	for run in $(REGS_EQUIV_RUNS); do \
+	  printf '%-20s %s\n' $$run "$$(cat $(REGS_EQUIV_DIR)/$$run/result 2>/dev/null || echo 'fail, did not finish')"; \
+	  grep -q '^proved' $(REGS_EQUIV_DIR)/$$run/result 2>/dev/null || status=1; \
+	done; \
+	[ $$status -eq 0 ] && echo "regs-equiv passed against $(REGS_EQUIV_BASE)" || echo "regs-equiv failed"; \
+	exit $$status
+
+regs-equiv-base:
+	@rm -rf $(REGS_EQUIV_DIR)/base
+	@mkdir -p $(REGS_EQUIV_DIR)/base
+	@git archive $(REGS_EQUIV_BASE) rtl | tar -x -C $(REGS_EQUIV_DIR)/base
+	@sed -i -e "s/VERSION_MAJOR = 16'd0;/VERSION_MAJOR = 16'd1;/" \
+	  -e "s/VERSION_MINOR = 16'd1;/VERSION_MINOR = 16'd0;/" $(REGS_EQUIV_DIR)/base/rtl/csw_ccl_regs.v
+	@grep -q "VERSION_MAJOR = 16'd1;" $(REGS_EQUIV_DIR)/base/rtl/csw_ccl_regs.v \
+	  || { echo "the CCL base VERSION was not set"; exit 1; }
+
+regs-equiv-%:
+	@rm -rf $(REGS_EQUIV_DIR)/$*
+	@mkdir -p $(REGS_EQUIV_DIR)/$*/base
+	@printf '+incdir+%s/base/rtl/include\n-y %s/base/rtl\n-y %s/base/rtl/common\n%s/base/rtl/%s.v\n' \
+	  $(REGS_EQUIV_DIR) $(REGS_EQUIV_DIR) $(REGS_EQUIV_DIR) $(REGS_EQUIV_DIR) $(basename $*) \
+	  > $(REGS_EQUIV_DIR)/$*/base/files.f
+	@printf '+incdir+rtl/include\n-y rtl\n-y rtl/common\nrtl/%s.v\n' $(basename $*) \
+	  > $(REGS_EQUIV_DIR)/$*/files.f
+	@echo "regs-equiv $* started"
+	@$(call synth_design,$(basename $*),$(REGS_EQUIV_DIR)/$*/base/files.f,$(SYNTH_SDC),$(REGS_EQUIV_DIR)/$*/base,$(call pnr_values,$*)) \
+	  || { echo "fail, synthesis of the base, see base/synth.log" > $(REGS_EQUIV_DIR)/$*/result; exit 1; }
+	@start=$$(date +%s); \
+	$(call equiv_check_after_reset,$(REGS_EQUIV_SECONDS),$(basename $*),$(REGS_EQUIV_DIR)/$*/files.f,$(REGS_EQUIV_DIR)/$*/base/$(basename $*).v,$(REGS_EQUIV_DIR)/$*/base/stages,$(REGS_EQUIV_DIR)/$*/equiv,$(call pnr_values,$*)) \
+	  > $(REGS_EQUIV_DIR)/$*/equiv.log 2>&1 && verdict=proved || verdict="not proved, see equiv.log"; \
+	echo "$$verdict in $$(( $$(date +%s) - start )) s" > $(REGS_EQUIV_DIR)/$*/result; \
+	echo "regs-equiv $* $$verdict"; \
+	[ "$$verdict" = proved ]
+
 clean:
 	rm -rf $(BUILD)
