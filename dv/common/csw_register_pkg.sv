@@ -147,12 +147,23 @@ package csw_register_pkg;
   // REGISTER UNIT DRIVER
   // The register unit testbenches drive from the falling edge, with random
   // valid and ready delays and a random order of write address and data, and
-  // check that every response is held until it is taken.
+  // check that every response is held until it is taken. The testbench's
+  // monitor reads the write in progress from the driver, and gives it the
+  // expected read when the slave accepts the address.
   class csw_register_unit_driver;
     virtual csw_axil_if vif;
     int ready_delay_max = 2;
     int valid_delay_max = 2;
     int write_order = -1;  // address and data order, random when negative
+
+    // Write in progress
+    bit [11:0] write_address;
+    bit [31:0] write_data;
+    bit [3:0] write_strobe;
+
+    // Expected read, with the mapped flag in bit 32
+    bit [32:0] read_expected;
+    bit read_expected_valid = 0;
 
     function new(virtual csw_axil_if vif);
       this.vif = vif;
@@ -177,6 +188,9 @@ package csw_register_pkg;
                output bit [1:0] response);
       int order;
       order = (write_order < 0) ? $urandom_range(0, 2) : write_order;
+      write_address = address;
+      write_data = data;
+      write_strobe = strobe;
       @(negedge vif.clk);
       fork
         begin
@@ -233,6 +247,24 @@ package csw_register_pkg;
       response = vif.rresp;
       @(negedge vif.clk);
       vif.rready = 0;
+    endtask
+
+    // A read checked against the expected word of its accepting edge
+    task read_expect(input bit [11:0] address, output bit [31:0] data, output bit [1:0] response);
+      read(address, data, response);
+      if (!read_expected_valid) begin
+        csw_log::error($sformatf("read 0x%03x returned data without an expected value", address));
+      end else begin
+        if (response !== (read_expected[32] ? RESP_OKAY : RESP_SLVERR)) begin
+          csw_log::error($sformatf("read 0x%03x: response %0d, expected mapped %0b", address,
+                                   response, read_expected[32]));
+        end
+        if (data !== read_expected[31:0]) begin
+          csw_log::error($sformatf("read 0x%03x: 0x%08x, expected 0x%08x", address, data,
+                                   read_expected[31:0]));
+        end
+      end
+      read_expected_valid = 0;
     endtask
   endclass
 

@@ -347,12 +347,7 @@ module tb #(
   // the order that holds where requests meet.
   // ---------------------------------------------------------------------
 
-  bit [11:0] write_addr;
-  bit [31:0] write_data;
-  bit [ 3:0] write_strobe;
-  bit [32:0] read_expected;
   bit        read_snapshot_due = 0;
-  bit        read_expected_valid = 0;
   bit [11:0] read_addr;
   bit        disable_liveness = 0;
 
@@ -389,8 +384,8 @@ module tb #(
 
       // Read snapshot, the state after the edge that accepted AR
       if (read_snapshot_due) begin
-        read_expected = model_read(read_addr);
-        read_expected_valid = 1;
+        driver.read_expected = model_read(read_addr);
+        driver.read_expected_valid = 1;
         read_snapshot_due = 0;
       end
 
@@ -401,7 +396,9 @@ module tb #(
       pop = 0;
       clear = 0;
       set = 0;
-      if (dut.write_fire) model_write(write_addr, write_data, write_strobe, push, pop, clear);
+      if (dut.write_fire) begin
+        model_write(driver.write_address, driver.write_data, driver.write_strobe, push, pop, clear);
+      end
       queue_was_full = (model_queue.size() == QUEUE_DEPTH);
       done_before = model_done.size();
 
@@ -476,33 +473,12 @@ module tb #(
 
   csw_register_unit_driver driver;
 
-  task automatic axil_write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strobe,
-                            output bit [1:0] resp);
-    write_addr = addr;
-    write_data = data;
-    write_strobe = strobe;
-    driver.write(addr, data, strobe, resp);
-  endtask
-
-  task automatic axil_read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    driver.read(addr, data, resp);
-    if (!read_expected_valid) begin
-      fail("read data without a snapshot");
-    end else begin
-      if (resp !== (read_expected[32] ? OKAY : SLVERR))
-        fail($sformatf("read 0x%03x: resp %0d, expected mapped %0b", addr, resp, read_expected[32]));
-      if (data !== read_expected[31:0])
-        fail($sformatf("read 0x%03x: 0x%08x, expected 0x%08x", addr, data, read_expected[31:0]));
-    end
-    read_expected_valid = 0;
-  endtask
-
   task automatic write_check(input bit [11:0] addr, input bit [31:0] data,
                              input bit [3:0] strobe = 4'hF);
     bit [ 1:0] resp;
     bit [32:0] expected;
     expected = model_read(addr);
-    axil_write(addr, data, strobe, resp);
+    driver.write(addr, data, strobe, resp);
     if (resp !== (expected[32] ? OKAY : SLVERR))
       fail($sformatf("write 0x%03x: resp %0d, expected mapped %0b", addr, resp, expected[32]));
   endtask
@@ -510,7 +486,7 @@ module tb #(
   task automatic read_check(input bit [11:0] addr);
     bit [31:0] data;
     bit [ 1:0] resp;
-    axil_read(addr, data, resp);
+    driver.read_expect(addr, data, resp);
   endtask
 
   // ---------------------------------------------------------------------
@@ -650,7 +626,7 @@ module tb #(
     @(negedge clk);
     rst_n = 0;
     driver.idle();
-    read_expected_valid = 0;
+    driver.read_expected_valid = 0;
     repeat (cycles) @(negedge clk);
     rst_n = 1;
   endtask
@@ -940,16 +916,19 @@ module tb #(
   always @(negedge clk) begin
     #0.05;
     if (rst_n && dut.write_fire) begin
-      if (write_addr[11:2] == ERROR[11:2] && retire_valid && write_strobe[0] &&
-          |(write_data[4:1] & {retire_label_overflow, retire_write_error, retire_read_error,
+      if (driver.write_address[11:2] == ERROR[11:2] && retire_valid && driver.write_strobe[0] &&
+          |(driver.write_data[4:1] & {retire_label_overflow, retire_write_error, retire_read_error,
                                model_pending.size() != 0 && model_pending[0].config_error}))
         race_w1c++;
-      if (write_addr[11:2] == DONE_POP[11:2] && retire_valid && write_strobe != 0) race_pop++;
-      if (write_addr[11:2] == DESC_PUSH[11:2] && job_push && write_strobe != 0) begin
+      if (driver.write_address[11:2] == DONE_POP[11:2] && retire_valid && driver.write_strobe != 0)
+        race_pop++;
+      if (driver.write_address[11:2] == DESC_PUSH[11:2] && job_push &&
+          driver.write_strobe != 0) begin
         race_push++;
         if (model_queue.size() == QUEUE_DEPTH) race_full_push++;
       end
-      if (bus.arvalid && bus.arready && write_addr[11:2] == bus.araddr[11:2]) race_read_write++;
+      if (bus.arvalid && bus.arready && driver.write_address[11:2] == bus.araddr[11:2])
+        race_read_write++;
     end
   end
 
@@ -1116,9 +1095,9 @@ module tb #(
   // Access in the first cycle after reset: valid is already high at the
   // first edge with rst_n high.
   task automatic first_cycle_access();
-    write_addr = IRQ_ENABLE;
-    write_data = 32'h0000_0003;
-    write_strobe = 4'hF;
+    driver.write_address = IRQ_ENABLE;
+    driver.write_data = 32'h0000_0003;
+    driver.write_strobe = 4'hF;
     bus.awaddr = IRQ_ENABLE;
     bus.awvalid = 1;
     bus.wdata = 32'h0000_0003;
@@ -1137,7 +1116,7 @@ module tb #(
     bus.rready = 1;
     @(negedge clk);
     bus.rready = 0;
-    read_expected_valid = 0;
+    driver.read_expected_valid = 0;
     while (!bus.bvalid) @(negedge clk);
     if (bus.bresp !== OKAY) fail("first write after reset");
     bus.bready = 1;
@@ -1172,8 +1151,8 @@ module tb #(
         begin
           bit [ 1:0] r;
           bit [31:0] data;
-          if (phase % 2 == 0) axil_write(DESC_WINDOW, $urandom, 4'hF, r);
-          else axil_read(STATUS, data, r);
+          if (phase % 2 == 0) driver.write(DESC_WINDOW, $urandom, 4'hF, r);
+          else driver.read_expect(STATUS, data, r);
         end
         begin
           wait_cycles(phase / 2 + 1);
@@ -1181,7 +1160,7 @@ module tb #(
       join_any
       disable fork;
       reset_dut(1 + phase % 2);
-      read_expected_valid = 0;
+      driver.read_expected_valid = 0;
       first_cycle_access();
       read_all();
       push_desc(good_desc(8'(phase)));
@@ -1190,9 +1169,9 @@ module tb #(
     end
     // Push in the first cycle after reset
     reset_dut(2);
-    write_addr = DESC_PUSH;
-    write_data = 32'h1;
-    write_strobe = 4'h1;
+    driver.write_address = DESC_PUSH;
+    driver.write_data = 32'h1;
+    driver.write_strobe = 4'h1;
     bus.awaddr = DESC_PUSH;
     bus.awvalid = 1;
     bus.wdata = 32'h1;

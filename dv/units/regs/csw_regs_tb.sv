@@ -414,12 +414,7 @@ module tb #(
   // order the specification gives for requests that meet.
   // ---------------------------------------------------------------------
 
-  bit [11:0] write_addr;
-  bit [31:0] write_data;
-  bit [ 3:0] write_strobe;
-  bit [32:0] read_expected;
   bit        read_snapshot_due = 0;
-  bit        read_expected_valid = 0;
   bit [11:0] read_addr;
   bit        write_effect_expected = 0;
   bit        disable_liveness = 0;
@@ -469,8 +464,8 @@ module tb #(
 
       // Read snapshot: the state after the edge that accepted AR.
       if (read_snapshot_due) begin
-        read_expected = model_read(read_addr);
-        read_expected_valid = 1;
+        driver.read_expected = model_read(read_addr);
+        driver.read_expected_valid = 1;
         read_snapshot_due = 0;
       end
 
@@ -483,7 +478,8 @@ module tb #(
       set = 0;
       sweep_before = model_sweep;
       if (dut.write_fire) begin
-        void'(model_write(write_addr, write_data, write_strobe, push, pop, clear));
+        void'(model_write(driver.write_address, driver.write_data, driver.write_strobe, push, pop,
+                          clear));
       end
       queue_was_full = (model_queue.size() == 16);
       done_before = model_done.size();
@@ -567,33 +563,12 @@ module tb #(
 
   csw_register_unit_driver driver;
 
-  task automatic axil_write(input bit [11:0] addr, input bit [31:0] data, input bit [3:0] strobe,
-                            output bit [1:0] resp);
-    write_addr = addr;
-    write_data = data;
-    write_strobe = strobe;
-    driver.write(addr, data, strobe, resp);
-  endtask
-
-  task automatic axil_read(input bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp);
-    driver.read(addr, data, resp);
-    if (!read_expected_valid) begin
-      fail("read data without a snapshot");
-    end else begin
-      if (resp !== (read_expected[32] ? OKAY : SLVERR))
-        fail($sformatf("read 0x%03x: resp %0d, expected mapped %0b", addr, resp, read_expected[32]));
-      if (data !== read_expected[31:0])
-        fail($sformatf("read 0x%03x: 0x%08x, expected 0x%08x", addr, data, read_expected[31:0]));
-    end
-    read_expected_valid = 0;
-  endtask
-
   task automatic write_check(input bit [11:0] addr, input bit [31:0] data,
                              input bit [3:0] strobe = 4'hF);
     bit [1:0] resp;
     bit [32:0] expected;
     expected = model_read(addr);
-    axil_write(addr, data, strobe, resp);
+    driver.write(addr, data, strobe, resp);
     if (resp !== (expected[32] ? OKAY : SLVERR))
       fail($sformatf("write 0x%03x: resp %0d, expected mapped %0b", addr, resp, expected[32]));
   endtask
@@ -601,12 +576,12 @@ module tb #(
   task automatic read_check(input bit [11:0] addr);
     bit [31:0] data;
     bit [ 1:0] resp;
-    axil_read(addr, data, resp);
+    driver.read_expect(addr, data, resp);
   endtask
 
   task automatic read_value(input bit [11:0] addr, output bit [31:0] data);
     bit [1:0] resp;
-    axil_read(addr, data, resp);
+    driver.read_expect(addr, data, resp);
   endtask
 
   // ---------------------------------------------------------------------
@@ -759,7 +734,7 @@ module tb #(
     @(negedge clk);
     rst_n = 0;
     driver.idle();
-    read_expected_valid = 0;
+    driver.read_expected_valid = 0;
     repeat (cycles) @(negedge clk);
     rst_n = 1;
   endtask
@@ -1106,9 +1081,11 @@ module tb #(
   always @(negedge clk) begin
     #0.15;
     if (rst_n && dut.write_fire) begin
-      if (write_addr == ERROR && retire_valid && write_data[1] && write_strobe[0]) race_w1c++;
-      if (write_addr == DONE_POP && retire_valid && write_strobe != 0) race_pop++;
-      if (write_addr == DESC_PUSH && job_push && write_strobe != 0) race_push++;
+      if (driver.write_address == ERROR && retire_valid && driver.write_data[1] &&
+          driver.write_strobe[0])
+        race_w1c++;
+      if (driver.write_address == DONE_POP && retire_valid && driver.write_strobe != 0) race_pop++;
+      if (driver.write_address == DESC_PUSH && job_push && driver.write_strobe != 0) race_push++;
     end
   end
 
@@ -1275,8 +1252,8 @@ module tb #(
         begin
           bit [1:0] r;
           bit [31:0] data;
-          if (phase % 2 == 0) axil_write(DESC_BINS, $urandom, 4'hF, r);
-          else axil_read(STATUS, data, r);
+          if (phase % 2 == 0) driver.write(DESC_BINS, $urandom, 4'hF, r);
+          else driver.read_expect(STATUS, data, r);
         end
         begin
           wait_cycles(phase / 2 + 1);
@@ -1284,12 +1261,12 @@ module tb #(
       join_any
       disable fork;
       reset_dut(1 + phase % 2);
-      read_expected_valid = 0;
+      driver.read_expected_valid = 0;
       // Access in the first cycle after reset: valid is already high at the
       // first edge with rst_n high.
-      write_addr = SWEEP_PERIOD;
-      write_data = 32'h00AB_CDEF;
-      write_strobe = 4'hF;
+      driver.write_address = SWEEP_PERIOD;
+      driver.write_data = 32'h00AB_CDEF;
+      driver.write_strobe = 4'hF;
       bus.awaddr = SWEEP_PERIOD;
       bus.awvalid = 1;
       bus.wdata = 32'h00AB_CDEF;
@@ -1298,7 +1275,8 @@ module tb #(
       bus.araddr = ID;
       bus.arvalid = 1;
       #0.5;
-      if (!bus.awready || !bus.wready || !bus.arready) fail("slave not ready in the first cycle after reset");
+      if (!bus.awready || !bus.wready || !bus.arready)
+        fail("slave not ready in the first cycle after reset");
       @(negedge clk);
       bus.awvalid = 0;
       bus.wvalid = 0;
@@ -1308,7 +1286,7 @@ module tb #(
       bus.rready = 1;
       @(negedge clk);
       bus.rready = 0;
-      read_expected_valid = 0;
+      driver.read_expected_valid = 0;
       while (!bus.bvalid) @(negedge clk);
       if (bus.bresp !== OKAY) fail("first write after reset");
       bus.bready = 1;
