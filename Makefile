@@ -271,5 +271,36 @@ regs-equiv-%:
 	echo "regs-equiv $* $$verdict"; \
 	[ "$$verdict" = proved ]
 
+# The same comparison by the open tools, for the HIST runs that the
+# equivalence checker left without an answer: a sequential equivalence check
+# of the two RTL versions from the reset state (scripts/seq_equiv.sh).
+REGS_SEQ_EQUIV_RUNS := csw_regs.large csw_regs.small
+REGS_EQUIV_COMMON := $(addprefix rtl/common/,csw_axil_slave.v csw_byte_merge.v csw_desc_queue.v \
+  csw_done_queue.v)
+
+.PHONY: regs-seq-equiv
+regs-seq-equiv: regs-equiv-base
+	-@$(MAKE) --no-print-directory -k -j$(words $(REGS_SEQ_EQUIV_RUNS)) \
+	  $(addprefix regs-seq-equiv-,$(REGS_SEQ_EQUIV_RUNS))
+	@status=0; \
+	for run in $(REGS_SEQ_EQUIV_RUNS); do \
+	  printf '%-20s %s\n' $$run "$$(cat $(REGS_EQUIV_DIR)/seq-$$run/result 2>/dev/null || echo 'fail, did not finish')"; \
+	  grep -q '^proved' $(REGS_EQUIV_DIR)/seq-$$run/result 2>/dev/null || status=1; \
+	done; \
+	[ $$status -eq 0 ] && echo "regs-seq-equiv passed against $(REGS_EQUIV_BASE)" || echo "regs-seq-equiv failed"; \
+	exit $$status
+
+regs-seq-equiv-%:
+	@[ -d $(REGS_EQUIV_DIR)/base/rtl ] || { echo "no base RTL, run make regs-seq-equiv"; exit 1; }
+	@echo "regs-seq-equiv $* started"
+	@start=$$(date +%s); \
+	scripts/seq_equiv.sh $(basename $*) $(REGS_EQUIV_DIR)/seq-$* "$(call pnr_values,$*)" \
+	  $(REGS_EQUIV_DIR)/base/rtl/$(basename $*)*.v -- rtl/$(basename $*)*.v $(REGS_EQUIV_COMMON) \
+	  > $(REGS_EQUIV_DIR)/seq-$*.log 2>&1 && verdict=proved || verdict="not proved, see seq-$*.log"; \
+	mkdir -p $(REGS_EQUIV_DIR)/seq-$*; \
+	echo "$$verdict in $$(( $$(date +%s) - start )) s" > $(REGS_EQUIV_DIR)/seq-$*/result; \
+	echo "regs-seq-equiv $* $$verdict"; \
+	[ "$$verdict" = proved ]
+
 clean:
 	rm -rf $(BUILD)
