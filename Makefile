@@ -228,7 +228,9 @@ mutants:
 # The CCL base takes the VERSION value of its first release (1.0), the one
 # change of behaviour that followed.
 REGS_EQUIV_BASE := 304c254
-REGS_EQUIV_RUNS := csw_regs.large csw_regs.small csw_ccl_regs.ccl
+# The checker gave no answer for csw_regs within 3,600 s, so the HIST runs
+# go through regs-seq-equiv below.
+REGS_EQUIV_RUNS := csw_ccl_regs.ccl
 REGS_EQUIV_DIR = $(BUILD)/regs-equiv
 REGS_EQUIV_SECONDS ?= 3600
 
@@ -271,9 +273,9 @@ regs-equiv-%:
 	echo "regs-equiv $* $$verdict"; \
 	[ "$$verdict" = proved ]
 
-# The same comparison by the open tools, for the HIST runs that the
-# equivalence checker left without an answer: a sequential equivalence check
-# of the two RTL versions from the reset state (scripts/seq_equiv.sh).
+# The same comparison by the open tools for csw_regs in both builds: a
+# sequential equivalence check of the two RTL versions from the reset state
+# (scripts/seq_equiv.sh).
 REGS_SEQ_EQUIV_RUNS := csw_regs.large csw_regs.small
 REGS_EQUIV_COMMON := $(addprefix rtl/common/,csw_axil_slave.v csw_byte_merge.v csw_desc_queue.v \
   csw_done_queue.v)

@@ -210,3 +210,15 @@ with dispatch, push into a full queue with dispatch, and W1C with
 retirement. The checkers of the common modules are bound inside the unit
 and assert the channel rules, the descriptor queue and the completion queue
 (see their notes).
+
+Equivalence
+-----------
+
+The slave, the byte merge and the two queues moved to ``rtl/common`` after
+commit ``304c254``, and the ``VERSION`` register was then set to 1.0.
+``make regs-equiv`` synthesizes csw_ccl_regs of that commit, with its
+``VERSION`` set to 1.0 and nothing else changed, and proves the current RTL
+equal to that netlist with the equivalence checker, after both designs have
+held ``rst_n`` low for two cycles. The checker pairs the registers itself,
+not by name. It was proved on commit ``6d7ea40`` in 938 s, synthesis
+included.

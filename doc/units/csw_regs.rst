@@ -207,3 +207,23 @@ descriptor queue and the completion queue (see their notes).
 
 The 14 tests run in ``make test`` and again under Verilator in
 ``make coverage``.
+
+Equivalence
+-----------
+
+The slave, the byte merge and the two queues moved to ``rtl/common`` after
+commit ``304c254``, a change meant to keep the unit's behaviour. We first
+synthesized csw_regs of that commit with the parameters of each build and
+asked the equivalence checker to prove the new RTL equal to that netlist
+after both had held ``rst_n`` low for two cycles, as ``make regs-equiv``
+does for csw_ccl_regs. The checker found no relation between the registers
+of the two designs and gave no answer within 1,200 s for the large build,
+nor within 3,600 s for either build on commit ``6d7ea40``.
+
+``make regs-seq-equiv`` therefore compares the two RTL versions with the
+open tools. Yosys writes both as AIGER with every register at 0, the reset
+value of every reset register of the unit, and ABC's ``dsec`` proves them
+equal for every input sequence, resets included. On commit ``622dc0c`` it
+proved the large build in 1,055 s and the small build in 1,043 s. Run by
+hand on csw_ccl_regs against a base whose ``VERSION`` was left at 0.1, the
+same flow reports the difference.
