@@ -21,7 +21,7 @@ include $(sort $(wildcard dv/ccl/*/*.mk))
 # Coverage, formal proofs and protocol models
 include $(wildcard dv/coverage/coverage.mk formal/formal.mk model/model.mk dv/gls/gls.mk)
 
-.PHONY: all ci lint test elab coverage formal mutants synth pnr model clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test elab coverage formal mutants synth pnr pnr-ccl model clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -86,6 +86,9 @@ elab:
 SYNTH_BUILDS ?= large small
 SYNTH_UNITS ?=
 SYNTH_SDC := syn/csw_hist.sdc
+SYNTH_SDC_ccl := syn/csw_ccl.sdc
+# $(call synth_sdc,BUILD): the constraints of the block that BUILD belongs to
+synth_sdc = $(or $(SYNTH_SDC_$(1)),$(SYNTH_SDC))
 SYNTH_VALUES_large := LANES=16 AXI_DATA_WIDTH=256 SHARED_BINS=4096 BANKS=16 PRIV_BINS=256
 SYNTH_VALUES_small := LANES=4 AXI_DATA_WIDTH=64 SHARED_BINS=1024 BANKS=8 PRIV_BINS=64
 SYNTH_PARAMS_csw_regs := LANES AXI_DATA_WIDTH SHARED_BINS BANKS PRIV_BINS
@@ -104,6 +107,7 @@ SYNTH_PARAMS_csw_ccl_walk := MAX_WIDTH LABELS
 SYNTH_PARAMS_csw_ccl_labels := MAX_WIDTH LABELS
 SYNTH_PARAMS_csw_ccl_stats := LABELS
 SYNTH_PARAMS_csw_ccl_out := AXI_DATA_WIDTH
+SYNTH_PARAMS_csw_ccl := LANES AXI_DATA_WIDTH MAX_WIDTH MAX_HEIGHT LABELS
 synth_values = $(filter $(addsuffix =%,$(SYNTH_PARAMS_$(1))),$(SYNTH_VALUES_$(2)))
 SYNTH_RUNS := $(foreach unit,$(SYNTH_UNITS),$(addprefix synth-$(unit).,$(SYNTH_BUILDS)))
 
@@ -135,7 +139,7 @@ endif
 synth-ccl:
 	@mkdir -p $(BUILD)/synth/ccl
 	@echo "synth ccl"
-	@$(call synth_design,csw_ccl,rtl/ccl.f,$(SYNTH_SDC),$(BUILD)/synth/ccl) \
+	@$(call synth_design,csw_ccl,rtl/ccl.f,$(call synth_sdc,ccl),$(BUILD)/synth/ccl) \
 	  || { echo "synthesis of csw_ccl failed, see $(BUILD)/synth/ccl/synth.log"; exit 1; }
 	@syn/summary.sh $(BUILD)/synth/ccl
 
@@ -145,7 +149,7 @@ synth-%:
 	@mkdir -p $(BUILD)/synth/units/$*
 	@printf '+incdir+rtl/include\n-y rtl\n-y rtl/common\nrtl/%s.v\n' $(basename $*) \
 	  > $(BUILD)/synth/units/$*/files.f
-	@$(call synth_design,$(basename $*),$(BUILD)/synth/units/$*/files.f,$(SYNTH_SDC),$(BUILD)/synth/units/$*,$(call synth_values,$(basename $*),$(patsubst .%,%,$(suffix $*)))); \
+	@$(call synth_design,$(basename $*),$(BUILD)/synth/units/$*/files.f,$(call synth_sdc,$(patsubst .%,%,$(suffix $*))),$(BUILD)/synth/units/$*,$(call synth_values,$(basename $*),$(patsubst .%,%,$(suffix $*)))); \
 	status=$$?; echo $$status > $(BUILD)/synth/units/$*/status; exit $$status
 
 # LAYOUT (outside continuous integration)
@@ -154,9 +158,15 @@ synth-%:
 # lays it out by the stock flow, times it at both corners, checks the routing
 # and proves the routed netlist equal to the RTL. Reduced-size runs and their
 # parameter sets are defined in syn/layout/runs.mk.
+# The CCL units run in the ccl build. Its csw_fetch has the parameters of the
+# large build, so csw_fetch.large stands for both blocks. The CCL block is
+# also laid out whole (csw_ccl.ccl), and make pnr-ccl runs its runs alone.
 PNR_UNITS := csw_regs csw_fetch csw_index csw_private csw_conflict csw_bins csw_out
+PNR_CCL_UNITS := csw_ccl_regs csw_ccl_runs csw_ccl_walk csw_ccl_labels csw_ccl_stats csw_ccl_out csw_ccl
 include $(wildcard syn/layout/runs.mk)
-PNR_RUNS ?= $(filter-out $(PNR_EXCLUDED_RUNS),$(foreach unit,$(PNR_UNITS),$(addprefix $(unit).,$(BUILDS))) $(PNR_EXTRA_RUNS))
+PNR_CCL_RUNS := $(addsuffix .ccl,$(PNR_CCL_UNITS))
+PNR_RUNS ?= $(filter-out $(PNR_EXCLUDED_RUNS),$(foreach unit,$(PNR_UNITS),$(addprefix $(unit).,$(BUILDS))) \
+  $(PNR_EXTRA_RUNS) $(PNR_CCL_RUNS))
 
 # Runs at once, limited by cores and by about 4 GB of free memory a run, and
 # the router threads of each run so that the total fits the cores.
@@ -195,6 +205,9 @@ pnr:
 	done; \
 	[ $$status -eq 0 ] && echo "pnr passed" || echo "pnr failed"; \
 	exit $$status
+
+pnr-ccl:
+	@$(MAKE) --no-print-directory pnr PNR_RUNS="$(PNR_CCL_RUNS)"
 
 pnr-%:
 	@rm -rf $(BUILD)/pnr/$*

@@ -3,7 +3,12 @@
 export PLATFORM = asap7
 export DESIGN_NAME ?= csw_fetch
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+# Each block has its own SDC, which serves the block whole and its units.
+ifneq ($(filter csw_ccl%,$(DESIGN_NAME)),)
+export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../csw_ccl.sdc)
+else
 export SDC_FILE = $(abspath $(dir $(DESIGN_CONFIG))../csw_hist.sdc)
+endif
 
 # CORNERS
 export CORNER = WC
@@ -12,9 +17,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
-# The register file has one timing view, so it serves both corners.
+# Each macro has one timing view, so it serves both corners. The one-port RAM
+# holds the run buffer of the CCL walk.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+ifneq ($(filter csw_ccl csw_ccl_walk,$(DESIGN_NAME)),)
+export ADDITIONAL_LEFS += $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS += $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+endif
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
