@@ -17,7 +17,9 @@ libs=(
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
   "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
   "$lib_dir/fakeregfile_128x64.lib"
+  "$lib_dir/fakeram7_2048x39.lib"
 )
+macro_libs=("$lib_dir/fakeregfile_128x64.lib" "$lib_dir/fakeram7_2048x39.lib")
 
 [ -s "$netlist" ] || { echo "missing netlist $netlist"; exit 5; }
 [ -d "$stages" ] || { echo "missing synthesis stages $stages"; exit 5; }
@@ -32,7 +34,9 @@ cp -r "$stages" "$work/in/stages"
 
 parameters=()
 for parameter in "$@"; do parameters+=(-G "$parameter"); done
-gatesyn ref --top "$top" --lib "$lib_dir/fakeregfile_128x64.lib" "${parameters[@]}" \
+macro_args=()
+for lib in "${macro_libs[@]}"; do macro_args+=(--lib "$lib"); done
+gatesyn ref --top "$top" "${macro_args[@]}" "${parameters[@]}" \
   -f "$file_list" -o "$work/in/ref.v" --findings "$work/findings.txt" > "$work/ref.log" 2>&1 \
   || { echo "reference of $top not written, see $work/ref.log"; exit 4; }
 [ -f "$work/in/ref.v.boxes" ] || : > "$work/in/ref.v.boxes"
