@@ -66,3 +66,15 @@ export MACRO_ROWS_HALO_X = 3
 # the small runs met hold at both corners.
 export POST_CTS_TCL =
 endif
+
+# MACRO PLACEMENT (CCL)
+# The register files of the CCL units and of the whole block stand on the
+# grid of csw_bins, and the run buffer RAMs to its left. The walk gets a lower
+# utilization, because its core must be taller than the 166.6 um RAM.
+ifneq ($(filter csw_ccl csw_ccl_walk csw_ccl_labels csw_ccl_stats,$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))csw_ccl_macros.tcl
+export MACRO_ROWS_HALO_X = 3
+endif
+ifeq ($(DESIGN_NAME),csw_ccl_walk)
+export CORE_UTILIZATION = 25
+endif

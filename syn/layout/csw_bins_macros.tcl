@@ -1,8 +1,11 @@
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
+# A caller that places other macros first sets grid_master to the one macro
+# kept for this grid and grid_left to the left edge of the grid in um.
 set names {}
 foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
+  set inst_master [$inst getMaster]
+  if {[$inst_master isBlock] && (![info exists grid_master] || [$inst_master getName] eq $grid_master)} {
     lappend names [$inst getName]
   }
 }
@@ -12,6 +15,11 @@ set master [[$block findInst [lindex $names 0]] getMaster]
 set width [$master getWidth]
 set height [$master getHeight]
 set core [$block getCoreArea]
+set core_left [$core xMin]
+if {[info exists grid_left]} {
+  set core_left [expr {round($grid_left * $dbu)}]
+}
+set core_width [expr {[$core xMax] - $core_left}]
 
 # TRACKS AND STRIPES
 # M5 tracks run at 0.012 um plus a multiple of 0.048 um from the die origin.
@@ -49,10 +57,10 @@ if {!$bank_pairs} {
   # the nearest track beyond it, which is then the nearest to every pin.
   set track_clear [expr {round(0.006 * $dbu)}]
   set stripe_clear [expr {round(2.0 * $dbu)}]
-  set pair_pitch [expr {([$core dx] / $columns / $stripe_pitch) * $stripe_pitch}]
+  set pair_pitch [expr {($core_width / $columns / $stripe_pitch) * $stripe_pitch}]
   set channel_stripes [expr {($pair_pitch - 2 * $width - $back_gap - 2 * $stripe_clear - $stripe_width) / $stripe_pitch}]
   set channel [expr {$channel_stripes * $stripe_pitch + 2 * $stripe_clear + $stripe_width}]
-  set first_edge [expr {[$core xMin] + $width + $back_gap}]
+  set first_edge [expr {$core_left + $width + $back_gap}]
   set first_edge [expr {$first_edge + (($stripe_start - $stripe_clear - $first_edge) % $stripe_pitch)}]
   set last_edge [expr {$first_edge + ($columns - 1) * $pair_pitch + $channel}]
   set fits [expr {$channel_stripes >= 1 && $last_edge + $width <= [$core xMax]}]
@@ -72,12 +80,12 @@ if {!$bank_pairs} {
   # other, they left spacing faults at the M5 track outside their pins.
   set stripe_clear [expr {round(2.568 * $dbu)}]
   set pair_width [expr {2 * $width + $back_gap + $pitch}]
-  set column_pitch [expr {[$core dx] / $columns}]
+  set column_pitch [expr {$core_width / $columns}]
   set fits [expr {$column_pitch >= $pair_width + 10 * $dbu}]
 
   for {set pair 0} {$pair < $pairs} {incr pair} {
     set column [expr {$pair % $columns}]
-    set left [expr {[$core xMin] + ($column * $column_pitch) + ($column_pitch - $pair_width) / 2}]
+    set left [expr {$core_left + ($column * $column_pitch) + ($column_pitch - $pair_width) / 2}]
     set shift [expr {($left - [$core xMin] - $stripe_clear) % $stripe_pitch}]
     if {$shift > $stripe_pitch / 2} {
       set shift [expr {$shift - $stripe_pitch}]

@@ -1,0 +1,59 @@
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+
+# RUN BUFFER
+# The two one-port RAM banks of the walk share their address and write data,
+# so they face each other across a channel at the left edge of the core, on
+# the track and stripe rules of the register file grid. The register files
+# take the grid to their right.
+set rams {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getName] eq "fakeram7_2048x39"} {
+    lappend rams [$inst getName]
+  }
+}
+set rams [lsort -dictionary $rams]
+
+set pitch [expr {round(0.048 * $dbu)}]
+set track_offset [expr {round(0.012 * $dbu)}]
+set track_clear [expr {round(0.006 * $dbu)}]
+set stripe_pitch [expr {round(5.4 * $dbu)}]
+set stripe_start [expr {[$core xMin] + round(0.24 * $dbu)}]
+set stripe_width [expr {round(0.312 * $dbu)}]
+set stripe_clear [expr {round(2.0 * $dbu)}]
+set back_gap [expr {round(0.5 * $dbu)}]
+set grid_gap [expr {round(5.0 * $dbu)}]
+set grid_left_dbu [$core xMin]
+
+if {[llength $rams] > 0} {
+  set ram_master [[$block findInst [lindex $rams 0]] getMaster]
+  set width [$ram_master getWidth]
+  set height [$ram_master getHeight]
+  if {$height + 4 * $dbu > [$core dy]} {
+    error "core of [expr {double([$core dy]) / $dbu}] um is too low for the run buffer RAMs"
+  }
+  set channel [expr {2 * $stripe_pitch + 2 * $stripe_clear + $stripe_width}]
+  set left_edge [expr {[$core xMin] + $width + $back_gap}]
+  set left_edge [expr {$left_edge + (($stripe_start - $stripe_clear - $left_edge) % $stripe_pitch)}]
+  set right_edge [expr {$left_edge + $channel}]
+  set left_edge [expr {$left_edge + (($track_offset - $track_clear - $left_edge) % $pitch)}]
+  set right_edge [expr {$right_edge - (($right_edge - $track_offset - $track_clear) % $pitch)}]
+  set bottom [expr {[$core yMin] + ([$core dy] - $height) / 2}]
+  set bottom [expr {$bottom - ($bottom % $pitch)}]
+
+  place_macro -macro_name [lindex $rams 0] \
+    -location [list [expr {double($left_edge - $width) / $dbu}] [expr {double($bottom) / $dbu}]] \
+    -orientation MY
+  if {[llength $rams] > 1} {
+    place_macro -macro_name [lindex $rams 1] \
+      -location [list [expr {double($right_edge) / $dbu}] [expr {double($bottom) / $dbu}]] \
+      -orientation R0
+  }
+  set grid_left_dbu [expr {$right_edge + $width + $grid_gap}]
+}
+
+# REGISTER FILES
+set grid_master fakeregfile_128x64
+set grid_left [expr {double($grid_left_dbu) / $dbu}]
+source [file join [file dirname [info script]] csw_bins_macros.tcl]
