@@ -5,6 +5,8 @@ SIM_SEED := --seed
 SIM_TOP := --top
 # $(call sim_random_init,SEED,MODULE): every state bit of MODULE starts at a random value
 sim_random_init = --two-state=random:$(1) --two-state-module $(2)
+# $(call sim_zero_init,MODULE): every state bit of MODULE starts at 0
+sim_zero_init = --two-state=0 --two-state-module $(1)
 # What the simulator prints when a concurrent assertion fails
 SIM_ASSERT_MESSAGE := assertion failed
 
