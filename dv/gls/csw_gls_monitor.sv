@@ -14,7 +14,7 @@ module csw_gls_monitor (
     input logic s_axil_rvalid,
     input logic irq
 );
-  import csw_tb_pkg::*;
+  import csw_register_pkg::*;
 
   localparam int HANDSHAKES = 10;
 
