@@ -3,10 +3,12 @@ set -u
 dir=$1
 design=$2
 route_metrics=$dir/logs/asap7/$design/base/5_2_route.json
+final_metrics=$dir/logs/asap7/$design/base/6_report.json
 signoff=$dir/signoff.log
 number='^-?[0-9]+(\.[0-9]+)?$'
 [ -s "$route_metrics" ] || { echo "missing $route_metrics"; exit 1; }
 [ -s "$signoff" ] || { echo "missing $signoff"; exit 1; }
+[ -s "$final_metrics" ] || { echo "missing $final_metrics"; exit 1; }
 
 # ROUTING
 drc=$(python3 -c 'import json, sys; print(json.load(open(sys.argv[1]))["detailedroute__route__drc_errors"])' "$route_metrics" 2>/dev/null)
@@ -26,6 +28,17 @@ for corner in WC BC; do
   awk -v setup="$setup" -v hold="$hold" 'BEGIN {exit !(setup < 0 || hold < 0)}' && status=1
   figures="$figures, $corner setup $setup hold $hold"
 done
+
+# AREA
+# Cell and macro area against the core, fill cells left out
+read -r area core utilization < <(python3 -c '
+import json, sys
+metrics = json.load(open(sys.argv[1]))
+print("%.0f %.0f %.1f" % (metrics["finish__design__instance__area"], metrics["finish__design__core__area"],
+                          100 * metrics["finish__design__instance__utilization"]))' "$final_metrics" 2>/dev/null)
+[[ ${area:-} =~ $number && ${core:-} =~ $number && ${utilization:-} =~ $number ]] \
+  || { echo "no area or utilization in $final_metrics"; exit 1; }
+figures="$figures, area $area um2 of $core um2 core, utilization $utilization%"
 
 echo "$figures"
 exit $status
