@@ -77,9 +77,4 @@ export MACRO_ROWS_HALO_X = 3
 endif
 ifeq ($(DESIGN_NAME),csw_ccl_walk)
 export CORE_UTILIZATION = 25
-
-# The walk skips the second hold repair, as csw_bins does. It added about
-# 3,200 hold buffers, and the router then left 53 violations on V4 and M5 at
-# the register file pin edges, on tie-low and buffer nets.
-export POST_CTS_TCL =
 endif

@@ -1,7 +1,8 @@
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 # A caller that places other macros first sets grid_master to the one macro
-# kept for this grid and grid_left to the left edge of the grid in um.
+# kept for this grid and grid_left to the left edge of the grid in um. It may
+# also cap the stripes in a channel with grid_channel_stripes.
 set names {}
 foreach inst [$block getInsts] {
   set inst_master [$inst getMaster]
@@ -59,6 +60,9 @@ if {!$bank_pairs} {
   set stripe_clear [expr {round(2.0 * $dbu)}]
   set pair_pitch [expr {($core_width / $columns / $stripe_pitch) * $stripe_pitch}]
   set channel_stripes [expr {($pair_pitch - 2 * $width - $back_gap - 2 * $stripe_clear - $stripe_width) / $stripe_pitch}]
+  if {[info exists grid_channel_stripes] && $channel_stripes > $grid_channel_stripes} {
+    set channel_stripes $grid_channel_stripes
+  }
   set channel [expr {$channel_stripes * $stripe_pitch + 2 * $stripe_clear + $stripe_width}]
   set first_edge [expr {$core_left + $width + $back_gap}]
   set first_edge [expr {$first_edge + (($stripe_start - $stripe_clear - $first_edge) % $stripe_pitch)}]

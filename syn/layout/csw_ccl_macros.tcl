@@ -54,6 +54,10 @@ if {[llength $rams] > 0} {
 }
 
 # REGISTER FILES
+# A channel is kept to two stripes, as in csw_ccl_labels, which routed clean.
+# The walk's four pairs got channels of eight stripes, and the router left
+# violations on V4 and M5 at the pin edges.
 set grid_master fakeregfile_128x64
+set grid_channel_stripes 2
 set grid_left [expr {double($grid_left_dbu) / $dbu}]
 source [file join [file dirname [info script]] csw_bins_macros.tcl]
