@@ -5,8 +5,10 @@ SIM_SEED := --seed
 SIM_TOP := --top
 # $(call sim_random_init,SEED,MODULE): every state bit of MODULE starts at a random value
 sim_random_init = --two-state=random:$(1) --two-state-module $(2)
-# $(call sim_zero_init,MODULE): every state bit of MODULE starts at 0
-sim_zero_init = --two-state=0 --two-state-module $(1)
+# $(call gls_state_init,START): every flop of a netlist on the cell models starts
+# at START, 0 or random:SEED. The two-state start of sim_random_init runs the
+# netlist at a small fraction of the four-state speed.
+gls_state_init = -initreg $(1)
 # What the simulator prints when a concurrent assertion fails
 SIM_ASSERT_MESSAGE := assertion failed
 
