@@ -9,8 +9,9 @@ GLS_MONITOR := dv/gls/csw_gls_monitor.sv dv/gls/csw_gls_bind.sv
 GLS_RUNS := $(foreach build,$(GLS_BUILDS),gls-$(build)-$(GLS_TEST) gls-$(build)-x-start)
 
 # The CCL block runs each of its tests twice on its netlist, once with every
-# state bit at 0 and once with every state bit random at start, and once
-# from X with the monitor. GLS_BLOCKS drops it or the HIST builds.
+# flop at 0 and once with every flop random at start, and once from X with
+# the monitor. The macro models start at X in every run. GLS_BLOCKS drops the
+# CCL block or the HIST builds.
 GLS_BLOCKS ?= hist ccl
 GLS_CCL_TESTS ?= smoke random errors reset label-overflow
 GLS_CCL_STARTS := zero random
@@ -102,10 +103,10 @@ $(GLS_CCL_NETLIST): $(GLS_RTL) $(wildcard syn/*.sdc) tools/synth.tcl
 
 define gls_ccl_test_rule
 gls-ccl-$(1)-zero: $(GLS_CCL_NETLIST)
-	@$$(call gls_ccl_sim,$$@,$(2)) $$(call sim_zero_init,csw_ccl) +TEST=$(1)
+	@$$(call gls_ccl_sim,$$@,$(2)) $$(call gls_state_init,0) +TEST=$(1)
 
 gls-ccl-$(1)-random: $(GLS_CCL_NETLIST)
-	@$$(call gls_ccl_sim,$$@,$(2)) $$(call sim_random_init,$(2),csw_ccl) +TEST=$(1)
+	@$$(call gls_ccl_sim,$$@,$(2)) $$(call gls_state_init,random:$(2)) +TEST=$(1)
 endef
 
 $(foreach test,$(GLS_CCL_TESTS),$(eval $(call gls_ccl_test_rule,$(test),$(call gls_ccl_seed,$(test)))))
