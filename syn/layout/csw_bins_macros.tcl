@@ -2,7 +2,8 @@ set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 # A caller that places other macros first sets grid_master to the one macro
 # kept for this grid and grid_left to the left edge of the grid in um. It may
-# also cap the stripes in a channel with grid_channel_stripes.
+# also cap the stripes in a channel with grid_channel_stripes, and choose the
+# pairs back to back (1) or facing (0) with grid_back_to_back.
 set names {}
 foreach inst [$block getInsts] {
   set inst_master [$inst getMaster]
@@ -43,6 +44,9 @@ set rows [expr {($pairs + $columns - 1) / $columns}]
 set row_pitch [expr {[$core dy] / $rows}]
 set bank_pairs [expr {$count > 1 &&
   [regsub {g_set[^.]*\.} [lindex $names 0] {}] eq [regsub {g_set[^.]*\.} [lindex $names 1] {}]}]
+if {[info exists grid_back_to_back]} {
+  set bank_pairs $grid_back_to_back
+}
 set placements {}
 
 if {!$bank_pairs} {

@@ -59,5 +59,13 @@ if {[llength $rams] > 0} {
 # violations on V4 and M5 at the pin edges.
 set grid_master fakeregfile_128x64
 set grid_channel_stripes 2
+
+# The walk's open-class stack stands back to back, each pin halfway between
+# two M5 tracks. Facing pairs left about 50 violations on V4 and M5 at the
+# pins beside the register file's own M4 power rails, with channels of two
+# and of eight stripes.
+if {[$block getName] eq "csw_ccl_walk"} {
+  set grid_back_to_back 1
+}
 set grid_left [expr {double($grid_left_dbu) / $dbu}]
 source [file join [file dirname [info script]] csw_bins_macros.tcl]
