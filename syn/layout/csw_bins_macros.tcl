@@ -3,7 +3,9 @@ set dbu [$block getDbUnitsPerMicron]
 # A caller that places other macros first sets grid_master to the one macro
 # kept for this grid and grid_left to the left edge of the grid in um. It may
 # also cap the stripes in a channel with grid_channel_stripes, and choose the
-# pairs back to back (1) or facing (0) with grid_back_to_back.
+# pairs back to back (1) or facing (0) with grid_back_to_back. With
+# grid_column_pairs set, consecutive names are two rows of one column of a
+# RAM wrapper, which share their write data, rather than two columns.
 set names {}
 foreach inst [$block getInsts] {
   set inst_master [$inst getMaster]
@@ -12,6 +14,16 @@ foreach inst [$block getInsts] {
   }
 }
 set names [lsort -dictionary $names]
+if {[info exists grid_column_pairs] && $grid_column_pairs} {
+  set keyed {}
+  foreach name $names {
+    lappend keyed [list [regsub {g_row\\?\[(\d+)\\?\]\.g_column\\?\[(\d+)\\?\]} $name {g_column[\2].g_row[\1]}] $name]
+  }
+  set names {}
+  foreach item [lsort -dictionary -index 0 $keyed] {
+    lappend names [lindex $item 1]
+  }
+}
 set count [llength $names]
 set master [[$block findInst [lindex $names 0]] getMaster]
 set width [$master getWidth]

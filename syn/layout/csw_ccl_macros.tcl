@@ -60,6 +60,12 @@ if {[llength $rams] > 0} {
 set grid_master fakeregfile_128x64
 set grid_channel_stripes 2
 
+# The statistics records span six columns of register files. Paired by
+# columns of one row, whose write data differ, the unit left about 5,900
+# router violations at the pin edges. Two rows of one column share every
+# input pin, so they face each other as the files of a csw_bins set do.
+set grid_column_pairs 1
+
 # The walk's open-class stack stands back to back, each pin halfway between
 # two M5 tracks. Facing pairs left about 50 violations on V4 and M5 at the
 # pins beside the register file's own M4 power rails, with channels of two
