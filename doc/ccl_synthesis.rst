@@ -3,10 +3,25 @@ Coswig-CCL synthesis and timing
 
 We synthesize the CCL block for ASAP7 with the RVT cells at the slow corner
 (SS libraries) and time it at 384 MHz, a period of 2,604 ps, with the same
-tool script and the same SDC as Coswig-HIST (``syn/csw_hist.sdc``: 40 ps of
-clock uncertainty, 781 ps of input and output delay on every port but the
-clock, ``rst_n`` untimed before placement). The clock is never relaxed to
-make a path fit.
+tool script as Coswig-HIST. The clock is never relaxed to make a path fit.
+
+Constraints
+-----------
+
+The block has its own SDC (``syn/csw_ccl.sdc``), which serves synthesis,
+layout and gate-level runs, for the whole block and for every unit alone.
+Its values are those of Coswig-HIST.
+
+=========================  ====================================================
+Item                       Value
+=========================  ====================================================
+Clock ``clk``              2,604 ps, 40 ps uncertainty
+Input delay                781 ps maximum, 20 ps minimum, on every input but
+                           ``clk``
+Output delay               781 ps maximum, 20 ps minimum, on every output
+Timing exception           ``rst_n`` not timed in synthesis, timed like the
+                           other inputs in layout (``CSW_TIME_RESET=1``)
+=========================  ====================================================
 
 Macros
 ------
@@ -70,9 +85,118 @@ port carries 30% of the period as budget. The walk's step loop (the current
 run's end compare, the step decision and the stack) and the label unit's
 replay loop have more slack than these port paths.
 
-Not run
--------
+Layout
+------
 
-The CCL block has not been laid out. Its macro placement, the statistics
-address fanout after buffering, and the hold and setup figures at both
-corners are open until then.
+``make pnr`` lays out each CCL unit alone in the build named ``ccl``
+(``csw_ccl_walk.ccl``) and the whole block (``csw_ccl.ccl``), from the one
+layout config and the SDC above, by the same stock flow as the Coswig-HIST
+units. ``make pnr-ccl`` runs these seven runs alone. csw_fetch has the same
+parameters in the CCL block as in the large HIST build, so
+``csw_fetch.large`` stands for both and is not run again.
+
+A run passes when the router reports no DRC violation, every signal net is
+routed, no setup or hold slack is negative at the WC and BC corners, and the
+routed netlist is proved equal to the RTL. The flow repairs hold to a 20 ps
+margin, as for Coswig-HIST, and ``syn/layout/hold.tcl`` runs a second hold
+repair after the clock tree.
+
+* The walk and the whole block hold the two ``fakeram7_2048x39`` run buffer
+  banks, so their layouts read its LEF and Liberty view as well.
+* ``syn/layout/csw_ccl_macros.tcl`` places the macros of the walk, the label
+  unit, the statistics unit and the whole block. The two run buffer banks
+  share their address and write data, so they face each other across a
+  channel of two stripes at the left edge of the core. The register files
+  take the grid of csw_bins to their right (pairs facing each other, every
+  pin on an M4 track and about 2 um from the M5 stripes), with channels of
+  at most two stripes.
+* The walk's core runs at 25% utilization, because it must be taller than
+  the 166.6 um RAM.
+
+Results
+~~~~~~~
+
+Slack is in ps, area in um2 (cells and macros, fill cells left out, against
+the core area), and every routed netlist that reached the end of the flow was
+proved equal to its RTL. Each row comes from ``make pnr`` with ``PNR_RUNS``
+set to the run, on the commit named, and gives the wall time of the run from
+its synthesis to its result line. The machine was shared with other jobs at
+a load average of 40 to 50 on eight cores, so every time is several times
+that of a quiet machine.
+
+===================  ========  =======  ========  =======  ===  ========  ============  ====  ===========  ===========  ========
+Run                  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Area / core   Util  Equivalence  Commit       Time
+===================  ========  =======  ========  =======  ===  ========  ============  ====  ===========  ===========  ========
+csw_ccl_regs.ccl     567.91    82.73    788.18    17.80    0    0         2,180/4,105   53.1  proved       ``1a5a8ef``  136 s
+csw_ccl_runs.ccl     448.94    81.50    743.71    17.94    0    0         3,636/7,069   51.4  proved       ``1a5a8ef``  224 s
+csw_ccl_out.ccl      596.01    63.10    813.21    17.40    0    0         2,910/5,100   57.1  proved       ``1a5a8ef``  230 s
+csw_ccl_labels.ccl   268.87    73.56    668.49    14.27    0    0         12,303/28,778 42.8  proved       ``070d3bd``  815 s
+csw_ccl_walk.ccl     156.51    42.57    609.21    15.85    0    0         11,369/41,127 27.6  proved       ``f3da632``  651 s
+@@ROWS@@
+===================  ========  =======  ========  =======  ===  ========  ============  ====  ===========  ===========  ========
+
+The macro-free runs were laid out before ``syn/layout/check.sh`` gave the
+area, and their area figures come from that script run afterwards on the
+same run folders. Later commits change only the macro placement, which does
+not touch these units or the label unit, whose arrays are one register file
+wide and already had channels of two stripes. The worst WC setup paths of
+the units start or end at a port, with its 30% budget (``row_end_parity``
+into the label unit's release count, for example). BC hold stays under the
+20 ps repair margin but positive, as in the HIST units.
+
+The walk's worst WC setup path runs from ``rst_n`` to the ``parent_rd_en``
+output, a path through the unit from port to port, which the first hold
+repair lengthens with buffers on ``rst_n``.
+
+The walk passed on its fourth placement. Its eight stack register files
+first faced each other in pairs, as the label unit's do, and the router
+stopped at 53 violations on V4 and M5 (``make pnr`` on commit
+``070d3bd``). All of them sat on the M5 track just outside a pin edge, at
+the pins beside the register file's own M4 power rails (``wdata_in[4]``,
+``wdata_in[12]``, ``wmask_in[31]`` and their neighbours), on tie-low and
+buffer nets. Without the second hold repair it left 50 (commit
+``113a08f``), and with channels of two stripes in place of eight again 50
+(commit ``fb44396``), so neither was kept. Back to back, with every pin
+halfway between two M5 tracks as in the small csw_bins, it routed clean.
+
+@@LAYOUTNOTES@@
+
+Gate level
+----------
+
+``make gls`` synthesizes ``csw_ccl`` whole, as ``make synth-ccl`` does, into
+``build/gls/ccl/``, and runs five top-level tests on that netlist in the CCL
+testbench, each with its own seed from ``make test``. The netlist runs on
+the ASAP7 RVT cell models and the macro models of ``dv/macros``, in four
+states, with zero delays and no timing checks. Each test runs twice:
+
+* ``gls-ccl-<test>-zero`` starts every flop of the netlist at 0;
+* ``gls-ccl-<test>-random`` starts every flop at a random value drawn from
+  the test's seed.
+
+Both use the simulator's start value for the cells' sequential tables. The
+words of the macro models are not set and start at X in every run. The
+two-state random start of the RTL tests (``sim_random_init``) runs the
+netlist at a small fraction of the four-state speed: its ``smoke`` run, which
+takes seconds in four states, had not finished after 9 minutes.
+
+``gls-ccl-x-start`` starts the netlist from X and runs ``smoke`` with the
+monitor of the HIST X-start runs (``dv/gls/csw_gls_monitor.sv``) bound into
+the CCL testbench. The CCL block has the same control outputs, so the
+monitor applies unchanged. The bound checkers of ``dv/ccl/checkers`` are left
+out of every gate-level run, because they reach into the RTL hierarchy. The
+testbench's own checks and scoreboard still run, including its cycle
+watchdog. ``GLS_BLOCKS=hist`` or ``GLS_BLOCKS=ccl`` limits ``make gls`` and
+``make gls-equiv`` to one block, and both run the HIST builds and the CCL
+block by default.
+
+@@GLS@@
+
+Equivalence
+-----------
+
+``make gls-equiv`` also proves the synthesized ``csw_ccl`` equal to its RTL
+(``make gls-equiv-ccl`` alone), with the check of the HIST builds, a budget
+of one hour and the two macro libraries compared at their pins.
+
+@@EQUIV@@
