@@ -190,7 +190,35 @@ watchdog. ``GLS_BLOCKS=hist`` or ``GLS_BLOCKS=ccl`` limits ``make gls`` and
 ``make gls-equiv`` to one block, and both run the HIST builds and the CCL
 block by default.
 
-@@GLS@@
+Results
+~~~~~~~
+
+``make -j2 gls GLS_BLOCKS=ccl`` on commit ``2a827f2`` passed all 11 runs in
+1,071 s of wall time. It ran on a netlist that ``make pnr`` had synthesized
+from the same RTL with the same parameters and SDC, which is byte for byte
+the netlist that the target's own synthesis wrote. The zero and random
+starts give the same cycle counts, because reset sets all control state
+before the first job, and the counts of ``smoke``, ``random`` and ``errors``
+equal those of the RTL tests with the same seeds (``make test-ccl-<test>``).
+
+==================  ====  ======  ============  ============  ======  ===========
+Test                Seed  Jobs    Blobs found   Written       Cycles  Zero/random
+==================  ====  ======  ============  ============  ======  ===========
+``smoke``           102   3       14            14            1,602   pass/pass
+``random``          103   40      788           662           28,322  pass/pass
+``errors``          117   27      286           245           21,146  pass/pass
+``reset``           114   45      2,193         2,104         34,670  pass/pass
+``label-overflow``  112   24      23,826        23,650        140,802 pass/pass
+==================  ====  ======  ============  ============  ======  ===========
+
+In ``gls-ccl-x-start`` (``smoke``, pass, 1,602 cycles) 3 of the 11 control
+outputs were X before the first clock edge, every control output was known
+after the first edge that sampled ``rst_n`` low, and no valid or ready output
+was high in the 15 checked reset cycles. 1,587 cycles after reset were
+checked. The HIST gate-level runs were not repeated. The monitor now imports
+the register package that both testbenches share in place of the HIST
+testbench package, and an RTL run of the large build's ``one-job`` test with
+it bound gave the 1,465 checked cycles of the HIST X-start run.
 
 Equivalence
 -----------
@@ -199,4 +227,7 @@ Equivalence
 (``make gls-equiv-ccl`` alone), with the check of the HIST builds, a budget
 of one hour and the two macro libraries compared at their pins.
 
-@@EQUIV@@
+``make gls-equiv GLS_BLOCKS=ccl`` on commit ``0226a4a`` proved the
+netlist of 79,497 cells and 98 macros equal to the RTL in 141 s of its
+3,600 s budget, whole, with registers matched freely and the macros compared
+at their pins. An earlier run on the same netlist took 297 s.
