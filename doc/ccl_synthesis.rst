@@ -29,9 +29,9 @@ Macros
 Arrays of more than 4,096 bits sit behind the RAM wrappers. The whole block
 holds 98 macros.
 
-=====================  ===================================  =====================  ======
-Array                  Words x bits                         Macro                  Count
-=====================  ===================================  =====================  ======
+=====================  ===================================  ======================  ======
+Array                  Words x bits                         Macro                   Count
+=====================  ===================================  ======================  ======
 statistics records     1,024 x 329                          ``fakeregfile_128x64``  48
 run buffer             2 banks of 2,048 x 34                ``fakeram7_2048x39``    2
 open-class stack       1,024 x 21                           ``fakeregfile_128x64``  8
@@ -39,7 +39,7 @@ parent table           1,024 x 10                           ``fakeregfile_128x64
 last-run index         1,024 x 22 (both row parities)       ``fakeregfile_128x64``  8
 merge log              2 banks of 1,024 x 20                ``fakeregfile_128x64``  16
 free labels            1,024 x 10                           ``fakeregfile_128x64``  8
-=====================  ===================================  =====================  ======
+=====================  ===================================  ======================  ======
 
 The run buffer banks use the one-port macro, because one bank is written
 while the other is read. The last-run index keeps both row parities in one
@@ -119,21 +119,21 @@ Results
 Slack is in ps, area in um2 (cells and macros, fill cells left out, against
 the core area), and every routed netlist that reached the end of the flow was
 proved equal to its RTL. Each row comes from ``make pnr`` with ``PNR_RUNS``
-set to the run, on the commit named, and gives the wall time of the run from
+set to the run, on the commit named, and gives the wall time of the run in s from
 its synthesis to its result line. The machine was shared with other jobs at
 a load average of 40 to 50 on eight cores, so every time is several times
 that of a quiet machine.
 
-===================  ========  =======  ========  =======  ===  ========  ============  ====  ===========  ===========  ========
-Run                  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Area / core   Util  Equivalence  Commit       Time
-===================  ========  =======  ========  =======  ===  ========  ============  ====  ===========  ===========  ========
-csw_ccl_regs.ccl     567.91    82.73    788.18    17.80    0    0         2,180/4,105   53.1  proved       ``1a5a8ef``  136 s
-csw_ccl_runs.ccl     448.94    81.50    743.71    17.94    0    0         3,636/7,069   51.4  proved       ``1a5a8ef``  224 s
-csw_ccl_out.ccl      596.01    63.10    813.21    17.40    0    0         2,910/5,100   57.1  proved       ``1a5a8ef``  230 s
-csw_ccl_labels.ccl   268.87    73.56    668.49    14.27    0    0         12,303/28,778 42.8  proved       ``070d3bd``  815 s
-csw_ccl_walk.ccl     156.51    42.57    609.21    15.85    0    0         11,369/41,127 27.6  proved       ``f3da632``  651 s
+===================  ========  =======  ========  =======  ===  ========  ======  ======  =====  ===========  ===========  ======
+Run                  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Area    Core    Util   Equivalence  Commit       Time
+===================  ========  =======  ========  =======  ===  ========  ======  ======  =====  ===========  ===========  ======
+csw_ccl_regs.ccl     567.91    82.73    788.18    17.80    0    0         2,180   4,105   53.1%  proved       ``1a5a8ef``  136
+csw_ccl_runs.ccl     448.94    81.50    743.71    17.94    0    0         3,636   7,069   51.4%  proved       ``1a5a8ef``  224
+csw_ccl_out.ccl      596.01    63.10    813.21    17.40    0    0         2,910   5,100   57.1%  proved       ``1a5a8ef``  230
+csw_ccl_labels.ccl   268.87    73.56    668.49    14.27    0    0         12,303  28,778  42.8%  proved       ``070d3bd``  815
+csw_ccl_walk.ccl     156.51    42.57    609.21    15.85    0    0         11,369  41,127  27.6%  proved       ``f3da632``  651
 @@ROWS@@
-===================  ========  =======  ========  =======  ===  ========  ============  ====  ===========  ===========  ========
+===================  ========  =======  ========  =======  ===  ========  ======  ======  =====  ===========  ===========  ======
 
 The macro-free runs were laid out before ``syn/layout/check.sh`` gave the
 area, and their area figures come from that script run afterwards on the
@@ -158,6 +158,17 @@ buffer nets. Without the second hold repair it left 50 (commit
 ``113a08f``), and with channels of two stripes in place of eight again 50
 (commit ``fb44396``), so neither was kept. Back to back, with every pin
 halfway between two M5 tracks as in the small csw_bins, it routed clean.
+
+The statistics unit and the whole block first paired their register files
+by columns of one row, with channels of three stripes (commit ``070d3bd``).
+The statistics unit was stopped after three rounds of the router with 5,886
+violations, 5,587 of them within 0.3 um of a pin edge. The whole block
+(``make pnr PNR_RUNS=csw_ccl.ccl``, 3,556 s) ended its detailed route
+after four rounds with 4,088 violations and unrouted nets, so it stopped
+before sign-off. The files of one row share only their addresses, while
+the write data of one column goes to all eight rows, so every write data
+net came down to its pins on M5. Commit ``6888988`` pairs two rows of one
+column, which share every input pin, and keeps the channels to two stripes.
 
 @@LAYOUTNOTES@@
 
@@ -201,15 +212,15 @@ starts give the same cycle counts, because reset sets all control state
 before the first job, and the counts of ``smoke``, ``random`` and ``errors``
 equal those of the RTL tests with the same seeds (``make test-ccl-<test>``).
 
-==================  ====  ======  ============  ============  ======  ===========
-Test                Seed  Jobs    Blobs found   Written       Cycles  Zero/random
-==================  ====  ======  ============  ============  ======  ===========
-``smoke``           102   3       14            14            1,602   pass/pass
-``random``          103   40      788           662           28,322  pass/pass
-``errors``          117   27      286           245           21,146  pass/pass
-``reset``           114   45      2,193         2,104         34,670  pass/pass
-``label-overflow``  112   24      23,826        23,650        140,802 pass/pass
-==================  ====  ======  ============  ============  ======  ===========
+==================  ====  ====  ===========  =======  =======  ===========
+Test                Seed  Jobs  Blobs found  Written  Cycles   Zero/random
+==================  ====  ====  ===========  =======  =======  ===========
+``smoke``           102   3     14           14       1,602    pass/pass
+``random``          103   40    788          662      28,322   pass/pass
+``errors``          117   27    286          245      21,146   pass/pass
+``reset``           114   45    2,193        2,104    34,670   pass/pass
+``label-overflow``  112   24    23,826       23,650   140,802  pass/pass
+==================  ====  ====  ===========  =======  =======  ===========
 
 In ``gls-ccl-x-start`` (``smoke``, pass, 1,602 cycles) 3 of the 11 control
 outputs were X before the first clock edge, every control output was known
@@ -231,3 +242,8 @@ of one hour and the two macro libraries compared at their pins.
 netlist of 79,497 cells and 98 macros equal to the RTL in 141 s of its
 3,600 s budget, whole, with registers matched freely and the macros compared
 at their pins. An earlier run on the same netlist took 297 s.
+
+Open items
+----------
+
+@@OPEN@@
