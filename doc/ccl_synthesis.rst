@@ -246,4 +246,23 @@ at their pins. An earlier run on the same netlist took 297 s.
 Open items
 ----------
 
-@@OPEN@@
+* The whole block does not route yet. Its violations sit at the register
+  file pin edges of every array, most of them at the statistics records,
+  although the label unit alone routes clean with the same placement rules.
+* ``rst_n`` reaches ``m_axi_rready`` through logic alone, because the run
+  unit gates its ``grp_ready`` with ``rst_n`` and the fetch unit's
+  ``m_axi_rready`` follows ``grp_ready``. The first hold repair puts a chain
+  of buffers on ``rst_n``, which also lies on this path, and in the first
+  whole-block run the path had 11.57 ps of WC setup slack after the clock
+  tree. The walk's worst path (``rst_n`` to ``parent_rd_en``) is of the
+  same kind.
+* The statistics record address was not critical in any layout that
+  reached timing. The statistics unit had 731.93 ps of WC setup slack after
+  the clock tree in its first run, so its RTL is unchanged.
+* The gate-level runs set the cells' flops and leave the words of the macro
+  models at X. The X-start run shows that the block leaves reset without
+  reading them.
+* Neither the HIST layouts nor the HIST gate-level runs were repeated. The
+  register file grid script takes new optional settings that only the CCL
+  placement sets. Without them it places the 40 register files of the label
+  unit exactly as the script of commit ``1a5a8ef`` does.
