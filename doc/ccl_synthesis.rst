@@ -260,8 +260,8 @@ Open items
   reached timing. The statistics unit had 731.93 ps of WC setup slack after
   the clock tree in its first run, so its RTL is unchanged.
 * The gate-level runs set the cells' flops and leave the words of the macro
-  models at X. The X-start run shows that the block leaves reset without
-  reading them.
+  models at X, so no random macro contents were tried. Every run passed with
+  the words at X.
 * Neither the HIST layouts nor the HIST gate-level runs were repeated. The
   register file grid script takes new optional settings that only the CCL
   placement sets. Without them it places the 40 register files of the label
