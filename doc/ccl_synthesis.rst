@@ -62,6 +62,11 @@ earlier version loaded the RAM addresses under an enable, and its worst path
 (the address register through its own enable multiplexer) left +272.4 ps on
 commit ``e2c4e84``.
 
+With ``syn/csw_ccl.sdc`` in place of the HIST SDC, whose values it shares,
+the whole-block syntheses of ``make pnr`` and ``make gls`` (commit
+``070d3bd`` and later) and the unit syntheses of csw_ccl_walk, csw_ccl_labels
+and csw_ccl_stats (commit ``1a5a8ef``) gave the same slack and cell counts.
+
 Units
 -----
 
