@@ -174,6 +174,10 @@ before sign-off. The files of one row share only their addresses, while
 the write data of one column goes to all eight rows, so every write data
 net came down to its pins on M5. Commit ``6888988`` pairs two rows of one
 column, which share every input pin, and keeps the channels to two stripes.
+On that commit the statistics unit (``make pnr PNR_RUNS=csw_ccl_stats.ccl``,
+about 420 s) stopped with 1,434 violations and the whole block (about 930 s
+from its placement, on the netlist of the first run) with 3,025 and
+unrouted nets, again at the pin edges, and both stopped before sign-off.
 
 @@LAYOUTNOTES@@
 
@@ -260,7 +264,11 @@ Open items
   of buffers on ``rst_n``, which also lies on this path, and in the first
   whole-block run the path had 11.57 ps of WC setup slack after the clock
   tree. The walk's worst path (``rst_n`` to ``parent_rd_en``) is of the
-  same kind.
+  same kind. In the second whole-block run the worst WC setup path after
+  the clock tree ran from ``rst_n`` into the fetch unit's
+  ``ar_beat_reg``, with 0.36 ps of slack, so the buffers that hold repair
+  adds to ``rst_n`` leave the whole block no setup margin on its reset
+  paths.
 * The statistics record address was not critical in any layout that
   reached timing. The statistics unit had 731.93 ps of WC setup slack after
   the clock tree in its first run, so its RTL is unchanged.
