@@ -78,3 +78,9 @@ endif
 ifeq ($(DESIGN_NAME),csw_ccl_walk)
 export CORE_UTILIZATION = 25
 endif
+
+# The statistics unit gets the walk's utilization as well. At 40% its
+# register file pins were left with router violations.
+ifeq ($(DESIGN_NAME),csw_ccl_stats)
+export CORE_UTILIZATION = 25
+endif
