@@ -178,6 +178,9 @@ On that commit the statistics unit (``make pnr PNR_RUNS=csw_ccl_stats.ccl``,
 about 420 s) stopped with 1,434 violations and the whole block (about 930 s
 from its placement, on the netlist of the first run) with 3,025 and
 unrouted nets, again at the pin edges, and both stopped before sign-off.
+Back to back, as in the walk, the statistics unit left 2,151 violations
+(commit ``b4317c5``), and back to back at 25% utilization 1,781 (commit
+``8b422f5``), so it faces again.
 
 @@LAYOUTNOTES@@
 
