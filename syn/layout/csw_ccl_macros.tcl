@@ -66,13 +66,12 @@ set grid_channel_stripes 2
 # input pin, so they face each other as the files of a csw_bins set do.
 set grid_column_pairs 1
 
-# The pairs of the walk and of the whole block stand back to back, each pin
-# halfway between two M5 tracks. Facing pairs left router violations at the
-# pins beside the register file's own M4 power rails in the walk (about 50,
-# with channels of two and of eight stripes) and the whole block (3,025).
-# The label unit routed clean facing, and the statistics unit left fewer
-# violations facing than back to back.
-if {[$block getName] in {csw_ccl_walk csw_ccl}} {
+# The walk's pairs stand back to back, each pin halfway between two M5
+# tracks. Facing, they left about 50 router violations at the pins beside
+# the register file's own M4 power rails, with channels of two and of eight
+# stripes. The label unit routed clean facing, and the statistics unit and
+# the whole block left fewer violations facing than back to back.
+if {[$block getName] eq "csw_ccl_walk"} {
   set grid_back_to_back 1
 }
 set grid_left [expr {double($grid_left_dbu) / $dbu}]
