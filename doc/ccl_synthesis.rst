@@ -180,7 +180,8 @@ from its placement, on the netlist of the first run) with 3,025 and
 unrouted nets, again at the pin edges, and both stopped before sign-off.
 Back to back, as in the walk, the statistics unit left 2,151 violations
 (commit ``b4317c5``), and back to back at 25% utilization 1,781 (commit
-``8b422f5``), so it faces again.
+``8b422f5``), so it faces again. The whole block back to back left 4,470
+(commit ``b4317c5``, about 880 s from its placement), so it faces as well.
 
 @@LAYOUTNOTES@@
 
