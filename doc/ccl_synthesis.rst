@@ -112,11 +112,13 @@ repair after the clock tree.
   unit, the statistics unit and the whole block. The two run buffer banks
   share their address and write data, so they face each other across a
   channel of two stripes at the left edge of the core. The register files
-  take the grid of csw_bins to their right (pairs facing each other, every
-  pin on an M4 track and about 2 um from the M5 stripes), with channels of
-  at most two stripes.
+  take the grid of csw_bins to their right, two rows of one column in a
+  pair, because they share every input pin. The pairs face each other
+  across a channel of at most two stripes, every pin on an M4 track and
+  about 2 um from the M5 stripes, except in the walk, where they stand back
+  to back with every pin halfway between two M5 tracks.
 * The walk's core runs at 25% utilization, because it must be taller than
-  the 166.6 um RAM.
+  the 166.6 um RAM, and so does the statistics unit's.
 
 Results
 ~~~~~~~
@@ -124,21 +126,22 @@ Results
 Slack is in ps, area in um2 (cells and macros, fill cells left out, against
 the core area), and every routed netlist that reached the end of the flow was
 proved equal to its RTL. Each row comes from ``make pnr`` with ``PNR_RUNS``
-set to the run, on the commit named, and gives the wall time of the run in s from
-its synthesis to its result line. The machine was shared with other jobs at
+set to the run, on the commit named, and gives the wall time of the run from its
+synthesis to its result line. The machine was shared with other jobs at
 a load average of 40 to 50 on eight cores, so every time is several times
 that of a quiet machine.
 
-===================  ========  =======  ========  =======  ===  ========  ======  ======  =====  ===========  ===========  ======
-Run                  WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Area    Core    Util   Equivalence  Commit       Time
-===================  ========  =======  ========  =======  ===  ========  ======  ======  =====  ===========  ===========  ======
-csw_ccl_regs.ccl     567.91    82.73    788.18    17.80    0    0         2,180   4,105   53.1%  proved       ``1a5a8ef``  136
-csw_ccl_runs.ccl     448.94    81.50    743.71    17.94    0    0         3,636   7,069   51.4%  proved       ``1a5a8ef``  224
-csw_ccl_out.ccl      596.01    63.10    813.21    17.40    0    0         2,910   5,100   57.1%  proved       ``1a5a8ef``  230
-csw_ccl_labels.ccl   268.87    73.56    668.49    14.27    0    0         12,303  28,778  42.8%  proved       ``070d3bd``  815
-csw_ccl_walk.ccl     156.51    42.57    609.21    15.85    0    0         11,369  41,127  27.6%  proved       ``f3da632``  651
-@@ROWS@@
-===================  ========  =======  ========  =======  ===  ========  ======  ======  =====  ===========  ===========  ======
+==================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
+Run                 WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Area    Core    Util   Equivalence  Commit       Time (s)
+==================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
+csw_ccl_regs.ccl    567.91    82.73    788.18    17.80    0      0         2,180   4,105   53.1%  proved       ``1a5a8ef``  136
+csw_ccl_runs.ccl    448.94    81.50    743.71    17.94    0      0         3,636   7,069   51.4%  proved       ``1a5a8ef``  224
+csw_ccl_out.ccl     596.01    63.10    813.21    17.40    0      0         2,910   5,100   57.1%  proved       ``1a5a8ef``  230
+csw_ccl_labels.ccl  268.87    73.56    668.49    14.27    0      0         12,303  28,778  42.8%  proved       ``070d3bd``  815
+csw_ccl_walk.ccl    156.51    42.57    609.21    15.85    0      0         11,369  41,127  27.6%  proved       ``f3da632``  651
+csw_ccl_stats.ccl   --        --       --        --       1,240  --        --      --      --     not run      ``31c9d76``  360
+csw_ccl.ccl         --        --       --        --       3,025  --        --      --      --     not run      ``6888988``  930
+==================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
 
 The macro-free runs were laid out before ``syn/layout/check.sh`` gave the
 area, and their area figures come from that script run afterwards on the
@@ -181,9 +184,14 @@ unrouted nets, again at the pin edges, and both stopped before sign-off.
 Back to back, as in the walk, the statistics unit left 2,151 violations
 (commit ``b4317c5``), and back to back at 25% utilization 1,781 (commit
 ``8b422f5``), so it faces again. The whole block back to back left 4,470
-(commit ``b4317c5``, about 880 s from its placement), so it faces as well.
+(commit ``b4317c5``, about 720 s from its placement), so it faces as well.
 
-@@LAYOUTNOTES@@
+The statistics unit and the whole block fail. The two rows above are their
+best runs with the placement that the last commit keeps: the statistics
+unit facing at 25% utilization, the whole block facing at 40%. Both stopped
+in the detailed route, so they have no sign-off timing, area or
+equivalence. The whole-block time counts from its placement, because it
+reused the netlist of its first run.
 
 Gate level
 ----------
