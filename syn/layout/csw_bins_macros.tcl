@@ -1,17 +1,39 @@
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
+# A caller that places other macros first sets grid_master to the one macro
+# kept for this grid and grid_left to the left edge of the grid in um. It may
+# also cap the stripes in a channel with grid_channel_stripes, and choose the
+# pairs back to back (1) or facing (0) with grid_back_to_back. With
+# grid_column_pairs set, consecutive names are two rows of one column of a
+# RAM wrapper, which share their write data, rather than two columns.
 set names {}
 foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
+  set inst_master [$inst getMaster]
+  if {[$inst_master isBlock] && (![info exists grid_master] || [$inst_master getName] eq $grid_master)} {
     lappend names [$inst getName]
   }
 }
 set names [lsort -dictionary $names]
+if {[info exists grid_column_pairs] && $grid_column_pairs} {
+  set keyed {}
+  foreach name $names {
+    lappend keyed [list [regsub {g_row\\?\[(\d+)\\?\]\.g_column\\?\[(\d+)\\?\]} $name {g_column[\2].g_row[\1]}] $name]
+  }
+  set names {}
+  foreach item [lsort -dictionary -index 0 $keyed] {
+    lappend names [lindex $item 1]
+  }
+}
 set count [llength $names]
 set master [[$block findInst [lindex $names 0]] getMaster]
 set width [$master getWidth]
 set height [$master getHeight]
 set core [$block getCoreArea]
+set core_left [$core xMin]
+if {[info exists grid_left]} {
+  set core_left [expr {round($grid_left * $dbu)}]
+}
+set core_width [expr {[$core xMax] - $core_left}]
 
 # TRACKS AND STRIPES
 # M5 tracks run at 0.012 um plus a multiple of 0.048 um from the die origin.
@@ -34,6 +56,9 @@ set rows [expr {($pairs + $columns - 1) / $columns}]
 set row_pitch [expr {[$core dy] / $rows}]
 set bank_pairs [expr {$count > 1 &&
   [regsub {g_set[^.]*\.} [lindex $names 0] {}] eq [regsub {g_set[^.]*\.} [lindex $names 1] {}]}]
+if {[info exists grid_back_to_back]} {
+  set bank_pairs $grid_back_to_back
+}
 set placements {}
 
 if {!$bank_pairs} {
@@ -49,10 +74,13 @@ if {!$bank_pairs} {
   # the nearest track beyond it, which is then the nearest to every pin.
   set track_clear [expr {round(0.006 * $dbu)}]
   set stripe_clear [expr {round(2.0 * $dbu)}]
-  set pair_pitch [expr {([$core dx] / $columns / $stripe_pitch) * $stripe_pitch}]
+  set pair_pitch [expr {($core_width / $columns / $stripe_pitch) * $stripe_pitch}]
   set channel_stripes [expr {($pair_pitch - 2 * $width - $back_gap - 2 * $stripe_clear - $stripe_width) / $stripe_pitch}]
+  if {[info exists grid_channel_stripes] && $channel_stripes > $grid_channel_stripes} {
+    set channel_stripes $grid_channel_stripes
+  }
   set channel [expr {$channel_stripes * $stripe_pitch + 2 * $stripe_clear + $stripe_width}]
-  set first_edge [expr {[$core xMin] + $width + $back_gap}]
+  set first_edge [expr {$core_left + $width + $back_gap}]
   set first_edge [expr {$first_edge + (($stripe_start - $stripe_clear - $first_edge) % $stripe_pitch)}]
   set last_edge [expr {$first_edge + ($columns - 1) * $pair_pitch + $channel}]
   set fits [expr {$channel_stripes >= 1 && $last_edge + $width <= [$core xMax]}]
@@ -72,12 +100,12 @@ if {!$bank_pairs} {
   # other, they left spacing faults at the M5 track outside their pins.
   set stripe_clear [expr {round(2.568 * $dbu)}]
   set pair_width [expr {2 * $width + $back_gap + $pitch}]
-  set column_pitch [expr {[$core dx] / $columns}]
+  set column_pitch [expr {$core_width / $columns}]
   set fits [expr {$column_pitch >= $pair_width + 10 * $dbu}]
 
   for {set pair 0} {$pair < $pairs} {incr pair} {
     set column [expr {$pair % $columns}]
-    set left [expr {[$core xMin] + ($column * $column_pitch) + ($column_pitch - $pair_width) / 2}]
+    set left [expr {$core_left + ($column * $column_pitch) + ($column_pitch - $pair_width) / 2}]
     set shift [expr {($left - [$core xMin] - $stripe_clear) % $stripe_pitch}]
     if {$shift > $stripe_pitch / 2} {
       set shift [expr {$shift - $stripe_pitch}]
