@@ -158,7 +158,10 @@ flood fill. Each row below is a case that broke the plan.
      - ``ccl-uf-c1`` (this mask in both connectivities, alone and inside
        random jobs); ``ccl-labels-replay-16`` and ``ccl-labels-replay-full``
        (unit: A->B then B->C at every spacing); the random union-find tests,
-       whose row cover counts a winner that loses later in the same row
+       whose row cover counts a winner that loses later in the same row;
+       the ``csw_ccl_labels`` proofs of ``make formal`` (every replay write
+       and every loser's parent against a sequential replay of the log, by
+       induction at 8 labels)
    * - C2
      - Overflow was declared when an allocation found the free FIFO empty. In
        a 4-connected checkerboard of 2 rows on a pool of 8 labels, row 1
@@ -176,7 +179,11 @@ flood fill. Each row below is a case that broke the plan.
        and without record stalls); ``ccl-uf-c2-full`` (2 x 2,048 passes and
        2 x 2,050 overflows on 1,024 labels); ``ccl-labels-free-8`` and
        ``ccl-labels-exhaust-8`` (unit); ``ccl-label-overflow`` (top level, a
-       4,096-wide checkerboard)
+       4,096-wide checkerboard); ``ccl-uf-label-wait-pool8``, ``-pool16``
+       and ``-full`` (an allocation that waits for a label on its way
+       through the FIFO, and one more take that overflows); the
+       ``csw_ccl_labels`` proofs of ``make formal`` (no label taken while
+       live, the pool whole between jobs and after every rebuild)
    * - C3
      - The per-row cycle bound left out the release of the previous row's
        losing labels and the refill of the lookahead. In a 512 x 512
@@ -188,4 +195,6 @@ flood fill. Each row below is a case that broke the plan.
      - ``ccl-uf-row-bound-c4``, ``ccl-uf-row-bound-c8``,
        ``ccl-uf-row-bound-comb`` and ``ccl-uf-row-bound-random`` (every row
        checked against the bound); ``ccl-measure-checkerboard`` (top level,
-       both connectivities)
+       both connectivities); ``csw_ccl_uf.progress`` in ``make formal`` (the
+       row bound and the label unit's row-end time, bounded at depth 40 at 8
+       labels and rows of 8)

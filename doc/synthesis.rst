@@ -56,7 +56,9 @@ Running it
   The unit's sub-modules are found in ``rtl/`` by file name.
 * ``make pnr`` lays out every run of ``PNR_RUNS``. A run is named
   ``<unit>.<build>`` (``csw_fetch.large``). By default these are the seven
-  units in both builds, plus ``PNR_EXTRA_RUNS`` and minus
+  units in both builds and the runs of the CCL block (described in the CCL
+  synthesis notes, and run alone by ``make pnr-ccl``), plus
+  ``PNR_EXTRA_RUNS`` and minus
   ``PNR_EXCLUDED_RUNS``, which ``syn/layout/runs.mk`` sets together with
   the parameter sets of any reduced-size run. Each run synthesizes its unit
   alone, lays it out with the stock OpenROAD flow scripts, times it at both
@@ -107,8 +109,8 @@ and 805.8 ps and 33,487 cells (small), and on commit ``84abbf8`` 794.2 ps and
 ===============================  ===========  =======  ======
 Run                              Worst slack  Cells    Macros
 ===============================  ===========  =======  ======
-``csw_regs.large``               864.6        23,920   0
-``csw_regs.small``               850.2        24,149   0
+``csw_regs.large``               876.4        24,014   0
+``csw_regs.small``               845.3        24,448   0
 ``csw_fetch.large``              770.4        7,306    0
 ``csw_fetch.small``              777.3        4,201    0
 ``csw_index.large``              1,139.0      28,580   0
@@ -223,8 +225,8 @@ netlist is proved equal to the RTL. Slack is in ps.
 ============  =====  ========  =======  ========  =======  =====  ========  ===========
 Unit          Build  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
 ============  =====  ========  =======  ========  =======  =====  ========  ===========
-csw_regs      large  544.45    76.78    784.88    17.10    0      0         proved
-csw_regs      small  538.60    77.98    774.99    16.84    0      0         proved
+csw_regs      large  573.93    77.53    792.44    17.22    0      0         proved
+csw_regs      small  546.99    78.38    790.32    18.46    0      0         proved
 csw_fetch     large  417.09    86.55    728.43    19.30    0      0         proved
 csw_fetch     small  566.56    82.24    794.78    18.35    0      0         proved
 csw_index     large  1,015.90  80.42    1,428.70  18.31    0      0         proved
@@ -236,6 +238,14 @@ csw_conflict  small  788.44    82.46    1,316.31  19.03    0      0         prov
 csw_out       large  351.04    73.69    690.93    16.79    0      0         proved
 csw_out       small  631.40    63.14    829.60    17.73    0      0         proved
 ============  =====  ========  =======  ========  =======  =====  ========  ===========
+
+The two csw_regs rows come from ``make pnr PNR_RUNS="csw_regs.large
+csw_regs.small"`` on commit ``1241bad``, which moved the AXI4-Lite slave, the
+byte merge and the two queues of the register unit into shared modules of
+``rtl/common``. Both passed. Before that change, on commit ``84abbf8``, they
+gave 544.45, 76.78, 784.88 and 17.10 ps (large) and 538.60, 77.98, 774.99
+and 16.84 ps (small), with 864.6 ps and 23,920 cells (large) and 850.2 ps
+and 24,149 cells (small) in the unit's synthesis.
 
 The two csw_private rows come from ``make pnr-csw_private.large`` and
 ``make pnr-csw_private.small`` on commit ``af8a5f3``, which moved the lane's
@@ -251,7 +261,7 @@ its defaults of four runs at once and two cores each. The 15 runs took
 2,790 s on eight cores shared with other jobs, and every one of them
 passed. On commit ``9b7a6eb`` the same call took 955 s on a quiet machine.
 The eleven runs of units whose RTL did not change or changed only in
-comments (csw_regs, csw_index, csw_conflict, csw_bins and csw_out) gave the
+comments (then csw_regs, csw_index, csw_conflict, csw_bins and csw_out) gave the
 figures of commit ``9b7a6eb`` to the hundredth of a ps. On that commit the
 four changed runs gave:
 
