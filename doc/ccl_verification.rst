@@ -313,4 +313,8 @@ Not run
 * The CCL proofs of ``make formal`` are bounded or at small sizes, as the
   formal notes state. Conservation of the record sums is proved for one-row
   jobs only, and jobs with unions are checked in simulation.
-* No CCL netlist has been laid out, simulated or proved equal to the RTL.
+* The gate-level runs (``make gls``) use zero delays, leave the macro
+  models' words at X at start, and run five top-level tests. The bound
+  checkers are not run on the netlist.
+* The full statistics unit and the whole block do not route (see the CCL
+  synthesis notes), so their timing after layout is not known.

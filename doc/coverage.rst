@@ -200,17 +200,14 @@ Ten are cross bins that cannot occur, and each is waived:
   or exceeded by a job that found no blob (``nothing``) or whose blobs were
   all filtered (``all``). A met or exceeded capacity needs a kept record.
 
-Two cover properties of the walk checker were never hit, and they are not
-waived, so the target fails on them:
-
-* ``csw_ccl_walk_checker.stack_top_in_flight``, a stack top still being
-  fetched while the walk runs;
-* ``csw_ccl_walk_checker.alloc_waits_for_label``, an allocation that waits
-  for a freed label on its way through the free-label FIFO.
-
-The stack refill from RAM and the free FIFO's bypass keep both from occurring
-in the present tests. Each needs a directed test, or the logic behind it must
-be removed if it proves unreachable.
+Two cover properties of the walk checker had never been hit. The first,
+a stack top still being fetched while the walk runs, is a state that a proof
+in ``make formal`` shows cannot occur, so the walk no longer waits for it and
+the checker asserts ``stack_top_cached`` in its place. The second,
+``csw_ccl_walk_checker.alloc_waits_for_label``, an allocation that waits for
+a freed label on its way through the free-label FIFO, is required by the
+overflow rule and is reached by ``ccl-uf-label-wait-*``. The walk's design
+notes give both arguments.
 
 Run time
 --------
