@@ -171,6 +171,18 @@ ports behave cycle for cycle as before, as the equivalence proof in the
 csw_private notes shows. The gate-level runs below have not been repeated
 on that commit.
 
+On commit ``596330b``, after the register unit's slave and queues moved to
+``rtl/common``, one call of ``make synth`` gave 851.5 ps (245,653 cells) for
+the large build and only 6.2 ps (111,331 cells) for the small one. No RTL of
+csw_bins or csw_out changed. The worst small paths are now the side bin
+accumulates of csw_bins (``side_weight_reg`` to a side bin's ``value_reg``,
+a 49-bit add and clamp in one cycle), which synthesis built as a chain of
+full adders, and the worst large path runs from ``m_axi_awready`` to the
+write response FIFO of csw_out through nets of 70 and 91 loads that it left
+unbuffered. The margin that ``af8a5f3`` gave the small build did not survive
+an unrelated change, so the side bin accumulate needs the same split as the
+bank accumulate before the small build has a margin that holds.
+
 On commit ``84abbf8`` the small build missed the clock by 71.2 ps
 (total -2,537.7 ps, 111,352 cells), which failed ``make synth``. 69 of its
 73 failing endpoints were in the private lanes, where the new test for a sum
