@@ -139,3 +139,6 @@ foreach placement $placements {
       -orientation $second_orientation
   }
 }
+
+# Tells a caller that the grid was placed
+set grid_placed 1

@@ -74,5 +74,35 @@ set grid_column_pairs 1
 if {[$block getName] eq "csw_ccl_walk"} {
   set grid_back_to_back 1
 }
+
+# The statistics records use nearly every pin of their register files, so
+# the statistics unit and the whole block keep V4 vias off the pin edges.
+if {[$block getName] in {csw_ccl_stats csw_ccl}} {
+  set grid_pin_keepout 0.03
+}
 set grid_left [expr {double($grid_left_dbu) / $dbu}]
 source [file join [file dirname [info script]] csw_bins_macros.tcl]
+
+# PIN EDGE VIA KEEP-OUT
+# With every record bit in use, the router dropped its V4 vias on the first
+# M5 track outside the pin edges, next to those of the neighbouring pins,
+# and left cut spacing and M5 end-of-line faults there. A V4 obstruction
+# over the pins and grid_pin_keepout um beyond them makes it leave each pin
+# on M4 and drop the via further out.
+if {[info exists grid_pin_keepout] && [info exists grid_placed]} {
+  set via_layer [[ord::get_db_tech] findLayer V4]
+  set pin_depth [expr {round(0.024 * $dbu)}]
+  set keepout [expr {round($grid_pin_keepout * $dbu)}]
+  foreach name $names {
+    set inst [$block findInst $name]
+    set box [$inst getBBox]
+    if {[$inst getOrient] eq "MY"} {
+      set left [expr {[$box xMax] - $pin_depth}]
+      set right [expr {[$box xMax] + $keepout}]
+    } else {
+      set left [expr {[$box xMin] - $keepout}]
+      set right [expr {[$box xMin] + $pin_depth}]
+    }
+    odb::dbObstruction_create $block $via_layer $left [$box yMin] $right [$box yMax]
+  }
+}
