@@ -119,6 +119,11 @@ repair after the clock tree.
   to back with every pin halfway between two M5 tracks.
 * The walk's core runs at 25% utilization, because it must be taller than
   the 166.6 um RAM, and so does the statistics unit's.
+* In the statistics unit and the whole block, a V4 obstruction covers every
+  register file pin edge, from 0.024 um inside it to 0.03 um beyond it. The
+  router then leaves each pin on M4 and drops its via on the second M5
+  track out or further, in place of the first track, where the vias of
+  neighbouring pins clashed.
 
 Results
 ~~~~~~~
@@ -129,19 +134,22 @@ proved equal to its RTL. Each row comes from ``make pnr`` with ``PNR_RUNS``
 set to the run, on the commit named, and gives the wall time of the run from its
 synthesis to its result line. The machine was shared with other jobs at
 a load average of 40 to 50 on eight cores, so every time is several times
-that of a quiet machine.
+that of a quiet machine. The runs on commit ``2cd3887`` and later saw a load
+average of about 10 to 20.
 
-==================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
-Run                 WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Area    Core    Util   Equivalence  Commit       Time (s)
-==================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
-csw_ccl_regs.ccl    567.91    82.73    788.18    17.80    0      0         2,180   4,105   53.1%  proved       ``1a5a8ef``  136
-csw_ccl_runs.ccl    448.94    81.50    743.71    17.94    0      0         3,636   7,069   51.4%  proved       ``1a5a8ef``  224
-csw_ccl_out.ccl     596.01    63.10    813.21    17.40    0      0         2,910   5,100   57.1%  proved       ``1a5a8ef``  230
-csw_ccl_labels.ccl  268.87    73.56    668.49    14.27    0      0         12,303  28,778  42.8%  proved       ``070d3bd``  815
-csw_ccl_walk.ccl    156.51    42.57    609.21    15.85    0      0         11,369  41,127  27.6%  proved       ``f3da632``  651
-csw_ccl_stats.ccl   --        --       --        --       1,240  --        --      --      --     not run      ``31c9d76``  360
-csw_ccl.ccl         --        --       --        --       3,025  --        --      --      --     not run      ``6888988``  930
-==================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
+============================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
+Run                           WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Area    Core    Util   Equivalence  Commit       Time (s)
+============================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
+csw_ccl_regs.ccl              567.91    82.73    788.18    17.80    0      0         2,180   4,105   53.1%  proved       ``1a5a8ef``  136
+csw_ccl_runs.ccl              448.94    81.50    743.71    17.94    0      0         3,636   7,069   51.4%  proved       ``1a5a8ef``  224
+csw_ccl_out.ccl               596.01    63.10    813.21    17.40    0      0         2,910   5,100   57.1%  proved       ``1a5a8ef``  230
+csw_ccl_labels.ccl            268.87    73.56    668.49    14.27    0      0         12,303  28,778  42.8%  proved       ``070d3bd``  815
+csw_ccl_walk.ccl              156.51    42.57    609.21    15.85    0      0         11,369  41,127  27.6%  proved       ``f3da632``  651
+csw_ccl_stats.ccl             681.69    75.07    1,256.17  12.50    0      0         18,882  68,634  27.5%  proved       ``f60a8ea``  339
+csw_ccl_stats.ccl_512_labels  --        --       --        --       55     --        --      --      --     not run      ``2cd3887``  246
+csw_ccl_stats.ccl_256_labels  989.60    70.95    1,394.69  14.10    0      0         8,043   27,680  29.1%  proved       ``2cd3887``  279
+csw_ccl.ccl                   --        --       --        --       3,025  --        --      --      --     not run      ``6888988``  930
+============================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
 
 The macro-free runs were laid out before ``syn/layout/check.sh`` gave the
 area, and their area figures come from that script run afterwards on the
@@ -186,12 +194,31 @@ Back to back, as in the walk, the statistics unit left 2,151 violations
 ``8b422f5``), so it faces again. The whole block back to back left 4,470
 (commit ``b4317c5``, about 720 s from its placement), so it faces as well.
 
-The statistics unit and the whole block fail. The two rows above are their
-best runs with the placement that the last commit keeps: the statistics
-unit facing at 25% utilization, the whole block facing at 40%. Both stopped
-in the detailed route, so they have no sign-off timing, area or
-equivalence. The whole-block time counts from its placement, because it
-reused the netlist of its first run.
+None of these placements routed the statistics unit or the whole block.
+The violations of the statistics unit sat on the first M5 track outside a
+pin edge, 0.006 um beyond it: V4 cut spacing between the vias of two
+neighbouring pins, or of a pin and the wire on the next M4 track, and M5
+end-of-line faults between their landing pads. Unlike the label unit, whose
+arrays use at most 22 of the 64 bits of a register file, the records use
+nearly every data pin, so these pins have no free neighbour.
+
+We then signed the statistics unit off at reduced sizes, as csw_bins is
+signed off in Coswig-HIST (``syn/layout/runs.mk``). With 512 labels
+(``csw_ccl_stats.ccl_512_labels``, 24 register files on a grid of four
+columns by three rows of pairs) the router left 55 violations, all of the
+same kind at the pin edges. With 256 labels
+(``csw_ccl_stats.ccl_256_labels``, 12 register files) it routed clean and
+the run passed. At full size, routing up to M9 in place of M7
+(``MAX_ROUTING_LAYER=M9`` given to ``make pnr``) left 1,101 violations,
+most of them the same V4 cut spacing, plus new minimum step faults on M8,
+so it was not kept.
+
+The V4 obstruction along the pin edges routed the full statistics unit
+clean with the same placement (commit ``f60a8ea``), so ``make pnr`` lays it
+out at full size. The reduced sizes stay defined, for ``make
+pnr-csw_ccl_stats.ccl_256_labels`` and ``make
+pnr-csw_ccl_stats.ccl_512_labels``, and their rows in the table above
+predate the obstruction.
 
 Gate level
 ----------
