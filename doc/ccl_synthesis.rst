@@ -137,19 +137,18 @@ a load average of 40 to 50 on eight cores, so every time is several times
 that of a quiet machine. The runs on commit ``2cd3887`` and later saw a load
 average of about 10 to 20.
 
-============================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
-Run                           WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Area    Core    Util   Equivalence  Commit       Time (s)
-============================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
-csw_ccl_regs.ccl              567.91    82.73    788.18    17.80    0      0         2,180   4,105   53.1%  proved       ``1a5a8ef``  136
-csw_ccl_runs.ccl              448.94    81.50    743.71    17.94    0      0         3,636   7,069   51.4%  proved       ``1a5a8ef``  224
-csw_ccl_out.ccl               596.01    63.10    813.21    17.40    0      0         2,910   5,100   57.1%  proved       ``1a5a8ef``  230
-csw_ccl_labels.ccl            268.87    73.56    668.49    14.27    0      0         12,303  28,778  42.8%  proved       ``070d3bd``  815
-csw_ccl_walk.ccl              156.51    42.57    609.21    15.85    0      0         11,369  41,127  27.6%  proved       ``f3da632``  651
-csw_ccl_stats.ccl             681.69    75.07    1,256.17  12.50    0      0         18,882  68,634  27.5%  proved       ``f60a8ea``  339
-csw_ccl_stats.ccl_512_labels  --        --       --        --       55     --        --      --      --     not run      ``2cd3887``  246
-csw_ccl_stats.ccl_256_labels  989.60    70.95    1,394.69  14.10    0      0         8,043   27,680  29.1%  proved       ``2cd3887``  279
-csw_ccl.ccl                   --        --       --        --       3,025  --        --      --      --     not run      ``6888988``  930
-============================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
+============================  ========  =======  ========  =======  ===  ========  ======  =======  =====  ===========  ===========  ========
+Run                           WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Area    Core     Util   Equivalence  Commit       Time (s)
+============================  ========  =======  ========  =======  ===  ========  ======  =======  =====  ===========  ===========  ========
+csw_ccl_regs.ccl              567.91    82.73    788.18    17.80    0    0         2,180   4,105    53.1%  proved       ``1a5a8ef``  136
+csw_ccl_runs.ccl              448.94    81.50    743.71    17.94    0    0         3,636   7,069    51.4%  proved       ``1a5a8ef``  224
+csw_ccl_out.ccl               596.01    63.10    813.21    17.40    0    0         2,910   5,100    57.1%  proved       ``1a5a8ef``  230
+csw_ccl_labels.ccl            268.87    73.56    668.49    14.27    0    0         12,303  28,778   42.8%  proved       ``070d3bd``  815
+csw_ccl_walk.ccl              156.51    42.57    609.21    15.85    0    0         11,369  41,127   27.6%  proved       ``f3da632``  651
+csw_ccl_stats.ccl             681.69    75.07    1,256.17  12.50    0    0         18,882  68,634   27.5%  proved       ``f60a8ea``  339
+csw_ccl.ccl                   79.76     60.87    568.26    11.14    0    0         52,600  115,057  45.7%  proved       ``f60a8ea``  849
+csw_ccl_stats.ccl_512_labels  933.01    69.80    1,374.45  15.80    0    0         11,703  41,258   28.4%  proved       ``a8b44e7``  279
+============================  ========  =======  ========  =======  ===  ========  ======  =======  =====  ===========  ===========  ========
 
 The macro-free runs were laid out before ``syn/layout/check.sh`` gave the
 area, and their area figures come from that script run afterwards on the
@@ -194,31 +193,49 @@ Back to back, as in the walk, the statistics unit left 2,151 violations
 ``8b422f5``), so it faces again. The whole block back to back left 4,470
 (commit ``b4317c5``, about 720 s from its placement), so it faces as well.
 
-None of these placements routed the statistics unit or the whole block.
-The violations of the statistics unit sat on the first M5 track outside a
-pin edge, 0.006 um beyond it: V4 cut spacing between the vias of two
-neighbouring pins, or of a pin and the wire on the next M4 track, and M5
-end-of-line faults between their landing pads. Unlike the label unit, whose
-arrays use at most 22 of the 64 bits of a register file, the records use
-nearly every data pin, so these pins have no free neighbour.
+Facing again at 25% utilization, the statistics unit left 1,240 violations
+(commit ``31c9d76``, about 360 s), its best figure without the obstruction
+described below. None of these placements routed the statistics unit or
+the whole block. The violations of the statistics unit sat on the first M5
+track outside a pin edge, 0.006 um beyond it: V4 cut spacing between the
+vias of two neighbouring pins, or of a pin and the wire on the next M4
+track, and M5 end-of-line faults between their landing pads. Unlike the
+label unit, whose arrays use at most 22 of the 64 bits of a register file,
+the records use nearly every data pin, so these pins have no free
+neighbour.
 
-We then signed the statistics unit off at reduced sizes, as csw_bins is
+We then laid the statistics unit out at reduced sizes, as csw_bins is
 signed off in Coswig-HIST (``syn/layout/runs.mk``). With 512 labels
 (``csw_ccl_stats.ccl_512_labels``, 24 register files on a grid of four
 columns by three rows of pairs) the router left 55 violations, all of the
-same kind at the pin edges. With 256 labels
+same kind at the pin edges (commit ``2cd3887``, 246 s). With 256 labels
 (``csw_ccl_stats.ccl_256_labels``, 12 register files) it routed clean and
-the run passed. At full size, routing up to M9 in place of M7
-(``MAX_ROUTING_LAYER=M9`` given to ``make pnr``) left 1,101 violations,
-most of them the same V4 cut spacing, plus new minimum step faults on M8,
-so it was not kept.
+the run passed (the table below). At full size, routing up to M9 in place
+of M7 (``MAX_ROUTING_LAYER=M9`` given to ``make pnr``) left 1,101
+violations, most of them the same V4 cut spacing, plus new minimum step
+faults on M8, so it was not kept.
 
 The V4 obstruction along the pin edges routed the full statistics unit
-clean with the same placement (commit ``f60a8ea``), so ``make pnr`` lays it
-out at full size. The reduced sizes stay defined, for ``make
-pnr-csw_ccl_stats.ccl_256_labels`` and ``make
-pnr-csw_ccl_stats.ccl_512_labels``, and their rows in the table above
-predate the obstruction.
+clean with the same placement (commit ``f60a8ea``), and the whole block as
+well (849 s from a new synthesis, because the register RTL had changed
+since its last netlist). ``make pnr`` therefore lays out both at full size,
+and both pass. With the obstruction, 512 labels passed too (the table
+above). The reduced sizes stay defined, for ``make
+pnr-csw_ccl_stats.ccl_512_labels`` and ``make
+pnr-csw_ccl_stats.ccl_256_labels``, but ``make pnr`` leaves them out.
+
+==============================  ========  =======  ========  =======  ===  ======  ======  =====  ===========  ===========  ========
+Run                             WC setup  WC hold  BC setup  BC hold  DRC  Area    Core    Util   Equivalence  Commit       Time (s)
+==============================  ========  =======  ========  =======  ===  ======  ======  =====  ===========  ===========  ========
+csw_ccl_stats.ccl_256_labels    989.60    70.95    1,394.69  14.10    0    8,043   27,680  29.1%  proved       ``2cd3887``  279
+==============================  ========  =======  ========  =======  ===  ======  ======  =====  ===========  ===========  ========
+
+The statistics unit's worst WC setup path runs from ``rst_n`` into its
+accumulator, and its worst BC hold path from the stage-2 label into a
+record register file. The whole block's worst WC setup path is the
+``rst_n`` to ``m_axi_rready`` path of the open items below, and its worst
+BC hold path lies in the walk's look-up (``lastrun1_span_reg`` to
+``lastrun2_span_reg``).
 
 Gate level
 ----------
@@ -294,9 +311,6 @@ at their pins. An earlier run on the same netlist took 297 s.
 Open items
 ----------
 
-* The whole block does not route yet. Its violations sit at the register
-  file pin edges of every array, most of them at the statistics records,
-  although the label unit alone routes clean with the same placement rules.
 * ``rst_n`` reaches ``m_axi_rready`` through logic alone, because the run
   unit gates its ``grp_ready`` with ``rst_n`` and the fetch unit's
   ``m_axi_rready`` follows ``grp_ready``. The first hold repair puts a chain
@@ -305,12 +319,12 @@ Open items
   tree. The walk's worst path (``rst_n`` to ``parent_rd_en``) is of the
   same kind. In the second whole-block run the worst WC setup path after
   the clock tree ran from ``rst_n`` into the fetch unit's
-  ``ar_beat_reg``, with 0.36 ps of slack, so the buffers that hold repair
-  adds to ``rst_n`` leave the whole block no setup margin on its reset
-  paths.
-* The statistics record address was not critical in any layout that
-  reached timing. The statistics unit had 731.93 ps of WC setup slack after
-  the clock tree in its first run, so its RTL is unchanged.
+  ``ar_beat_reg``, with 0.36 ps of slack. In the routed whole block (commit
+  ``f60a8ea``) ``rst_n`` to ``m_axi_rready`` is the worst WC setup path,
+  with 79.76 ps of slack.
+* The statistics record address was not critical in any layout. The
+  routed statistics unit has 681.69 ps of WC setup slack, so its RTL is
+  unchanged.
 * The gate-level runs set the cells' flops and leave the words of the macro
   models at X, so no random macro contents were tried. Every run passed with
   the words at X.
