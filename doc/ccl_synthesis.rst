@@ -144,10 +144,11 @@ csw_ccl_regs.ccl              567.91    82.73    788.18    17.80    0    0      
 csw_ccl_runs.ccl              448.94    81.50    743.71    17.94    0    0         3,636   7,069    51.4%  proved       ``1a5a8ef``  224
 csw_ccl_out.ccl               596.01    63.10    813.21    17.40    0    0         2,910   5,100    57.1%  proved       ``1a5a8ef``  230
 csw_ccl_labels.ccl            268.87    73.56    668.49    14.27    0    0         12,303  28,778   42.8%  proved       ``070d3bd``  815
-csw_ccl_walk.ccl              156.51    42.57    609.21    15.85    0    0         11,369  41,127   27.6%  proved       ``f3da632``  651
+csw_ccl_walk.ccl              320.08    42.28    690.49    12.47    0    0         11,378  41,127   27.7%  proved       ``0038d82``  208
 csw_ccl_stats.ccl             681.69    75.07    1,256.17  12.50    0    0         18,882  68,634   27.5%  proved       ``f60a8ea``  339
 csw_ccl.ccl                   79.76     60.87    568.26    11.14    0    0         52,600  115,057  45.7%  proved       ``f60a8ea``  849
 csw_ccl_stats.ccl_512_labels  933.01    69.80    1,374.45  15.80    0    0         11,703  41,258   28.4%  proved       ``a8b44e7``  279
+csw_ccl_stats.ccl_256_labels  989.77    70.39    1,394.62  13.26    0    0         8,043   27,680   29.1%  proved       ``a8b44e7``  241
 ============================  ========  =======  ========  =======  ===  ========  ======  =======  =====  ===========  ===========  ========
 
 The macro-free runs were laid out before ``syn/layout/check.sh`` gave the
@@ -159,9 +160,13 @@ the units start or end at a port, with its 30% budget (``row_end_parity``
 into the label unit's release count, for example). BC hold stays under the
 20 ps repair margin but positive, as in the HIST units.
 
-The walk's worst WC setup path runs from ``rst_n`` to the ``parent_rd_en``
-output, a path through the unit from port to port, which the first hold
-repair lengthens with buffers on ``rst_n``.
+The walk's worst WC setup path runs from the ``alloc_label`` input to the
+``lastrun_wr_label`` output, a path through the unit from port to port. On
+commit ``f3da632``, before the step stopped waiting for the stack top, it
+ran from ``rst_n`` to the ``parent_rd_en`` output, which the first hold
+repair lengthens with buffers on ``rst_n``, and had 156.51 ps of WC setup
+slack and 15.85 ps of BC hold slack. The label unit, laid out again on
+commit ``0038d82``, gave the figures of its row exactly.
 
 The walk passed on its fourth placement. Its eight stack register files
 first faced each other in pairs, as the label unit's do, and the router
@@ -219,8 +224,8 @@ The V4 obstruction along the pin edges routed the full statistics unit
 clean with the same placement (commit ``f60a8ea``), and the whole block as
 well (849 s from a new synthesis, because the register RTL had changed
 since its last netlist). ``make pnr`` therefore lays out both at full size,
-and both pass. With the obstruction, 512 labels passed too (the table
-above). The reduced sizes stay defined, for ``make
+and both pass. With the obstruction, 512 and 256 labels pass too (the
+table above). The reduced sizes stay defined, for ``make
 pnr-csw_ccl_stats.ccl_512_labels`` and ``make
 pnr-csw_ccl_stats.ccl_256_labels``, but ``make pnr`` leaves them out.
 
