@@ -140,7 +140,7 @@ average of about 10 to 20.
 ============================  ========  =======  ========  =======  ===  ========  ======  =======  =====  ===========  ===========  ========
 Run                           WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Area    Core     Util   Equivalence  Commit       Time (s)
 ============================  ========  =======  ========  =======  ===  ========  ======  =======  =====  ===========  ===========  ========
-csw_ccl_regs.ccl              567.91    82.73    788.18    17.80    0    0         2,180   4,105    53.1%  proved       ``1a5a8ef``  136
+csw_ccl_regs.ccl              843.76    66.18    924.35    18.25    0    0         2,229   4,210    52.9%  proved       ``44767b9``  127
 csw_ccl_runs.ccl              448.94    81.50    743.71    17.94    0    0         3,636   7,069    51.4%  proved       ``1a5a8ef``  224
 csw_ccl_out.ccl               596.01    63.10    813.21    17.40    0    0         2,910   5,100    57.1%  proved       ``1a5a8ef``  230
 csw_ccl_labels.ccl            268.87    73.56    668.49    14.27    0    0         12,303  28,778   42.8%  proved       ``070d3bd``  815
@@ -151,10 +151,14 @@ csw_ccl_stats.ccl_512_labels  933.01    69.80    1,374.45  15.80    0    0      
 csw_ccl_stats.ccl_256_labels  989.77    70.39    1,394.62  13.26    0    0         8,043   27,680   29.1%  proved       ``a8b44e7``  241
 ============================  ========  =======  ========  =======  ===  ========  ======  =======  =====  ===========  ===========  ========
 
-The macro-free runs were laid out before ``syn/layout/check.sh`` gave the
-area, and their area figures come from that script run afterwards on the
-same run folders. Later commits change only the macro placement, which does
-not touch these units or the label unit, whose arrays are one register file
+The runs and output units were laid out before ``syn/layout/check.sh``
+gave the area, and their area figures come from that script run afterwards
+on the same run folders. Laid out again on commit ``44767b9``, both gave the
+figures of their rows exactly. The register unit's row comes from that
+commit, after its AXI4-Lite slave and queues moved into common modules. On
+commit ``1a5a8ef`` it had 567.91 ps of WC setup slack and 17.80 ps of BC
+hold slack in 2,180 um2. The later changes of the macro placement do not
+touch these units or the label unit, whose arrays are one register file
 wide and already had channels of two stripes. The worst WC setup paths of
 the units start or end at a port, with its 30% budget (``row_end_parity``
 into the label unit's release count, for example). BC hold stays under the
