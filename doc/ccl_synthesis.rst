@@ -121,9 +121,8 @@ repair after the clock tree.
   the 166.6 um RAM, and so does the statistics unit's.
 * In the statistics unit and the whole block, a V4 obstruction covers every
   register file pin edge, from 0.024 um inside it to 0.03 um beyond it. The
-  router then leaves each pin on M4 and drops its via on the second M5
-  track out or further, in place of the first track, where the vias of
-  neighbouring pins clashed.
+  router then leaves each pin on M4 and drops its via further out, off the
+  first M5 track, where the vias of neighbouring pins clashed.
 
 Results
 ~~~~~~~
