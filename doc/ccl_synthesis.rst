@@ -119,6 +119,10 @@ repair after the clock tree.
   to back with every pin halfway between two M5 tracks.
 * The walk's core runs at 25% utilization, because it must be taller than
   the 166.6 um RAM, and so does the statistics unit's.
+* In the statistics unit and the whole block, a V4 obstruction covers every
+  register file pin edge, from 0.024 um inside it to 0.03 um beyond it. The
+  router then leaves each pin on M4 and drops its via further out, off the
+  first M5 track, where the vias of neighbouring pins clashed.
 
 Results
 ~~~~~~~
@@ -129,32 +133,43 @@ proved equal to its RTL. Each row comes from ``make pnr`` with ``PNR_RUNS``
 set to the run, on the commit named, and gives the wall time of the run from its
 synthesis to its result line. The machine was shared with other jobs at
 a load average of 40 to 50 on eight cores, so every time is several times
-that of a quiet machine.
+that of a quiet machine. The runs on commit ``2cd3887`` and later saw a load
+average of about 10 to 20.
 
-==================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
-Run                 WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Area    Core    Util   Equivalence  Commit       Time (s)
-==================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
-csw_ccl_regs.ccl    567.91    82.73    788.18    17.80    0      0         2,180   4,105   53.1%  proved       ``1a5a8ef``  136
-csw_ccl_runs.ccl    448.94    81.50    743.71    17.94    0      0         3,636   7,069   51.4%  proved       ``1a5a8ef``  224
-csw_ccl_out.ccl     596.01    63.10    813.21    17.40    0      0         2,910   5,100   57.1%  proved       ``1a5a8ef``  230
-csw_ccl_labels.ccl  268.87    73.56    668.49    14.27    0      0         12,303  28,778  42.8%  proved       ``070d3bd``  815
-csw_ccl_walk.ccl    156.51    42.57    609.21    15.85    0      0         11,369  41,127  27.6%  proved       ``f3da632``  651
-csw_ccl_stats.ccl   --        --       --        --       1,240  --        --      --      --     not run      ``31c9d76``  360
-csw_ccl.ccl         --        --       --        --       3,025  --        --      --      --     not run      ``6888988``  930
-==================  ========  =======  ========  =======  =====  ========  ======  ======  =====  ===========  ===========  ========
+============================  ========  =======  ========  =======  ===  ========  ======  =======  =====  ===========  ===========  ========
+Run                           WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Area    Core     Util   Equivalence  Commit       Time (s)
+============================  ========  =======  ========  =======  ===  ========  ======  =======  =====  ===========  ===========  ========
+csw_ccl_regs.ccl              843.76    66.18    924.35    18.25    0    0         2,229   4,210    52.9%  proved       ``44767b9``  127
+csw_ccl_runs.ccl              448.94    81.50    743.71    17.94    0    0         3,636   7,069    51.4%  proved       ``1a5a8ef``  224
+csw_ccl_out.ccl               596.01    63.10    813.21    17.40    0    0         2,910   5,100    57.1%  proved       ``1a5a8ef``  230
+csw_ccl_labels.ccl            268.87    73.56    668.49    14.27    0    0         12,303  28,778   42.8%  proved       ``070d3bd``  815
+csw_ccl_walk.ccl              320.08    42.28    690.49    12.47    0    0         11,378  41,127   27.7%  proved       ``0038d82``  208
+csw_ccl_stats.ccl             681.69    75.07    1,256.17  12.50    0    0         18,882  68,634   27.5%  proved       ``f60a8ea``  339
+csw_ccl.ccl                   79.76     60.87    568.26    11.14    0    0         52,600  115,057  45.7%  proved       ``f60a8ea``  849
+csw_ccl_stats.ccl_512_labels  933.01    69.80    1,374.45  15.80    0    0         11,703  41,258   28.4%  proved       ``a8b44e7``  279
+csw_ccl_stats.ccl_256_labels  989.77    70.39    1,394.62  13.26    0    0         8,043   27,680   29.1%  proved       ``a8b44e7``  241
+============================  ========  =======  ========  =======  ===  ========  ======  =======  =====  ===========  ===========  ========
 
-The macro-free runs were laid out before ``syn/layout/check.sh`` gave the
-area, and their area figures come from that script run afterwards on the
-same run folders. Later commits change only the macro placement, which does
-not touch these units or the label unit, whose arrays are one register file
+The runs and output units were laid out before ``syn/layout/check.sh``
+gave the area, and their area figures come from that script run afterwards
+on the same run folders. Laid out again on commit ``44767b9``, both gave the
+figures of their rows exactly. The register unit's row comes from that
+commit, after its AXI4-Lite slave and queues moved into common modules. On
+commit ``1a5a8ef`` it had 567.91 ps of WC setup slack and 17.80 ps of BC
+hold slack in 2,180 um2. The later changes of the macro placement do not
+touch these units or the label unit, whose arrays are one register file
 wide and already had channels of two stripes. The worst WC setup paths of
 the units start or end at a port, with its 30% budget (``row_end_parity``
 into the label unit's release count, for example). BC hold stays under the
 20 ps repair margin but positive, as in the HIST units.
 
-The walk's worst WC setup path runs from ``rst_n`` to the ``parent_rd_en``
-output, a path through the unit from port to port, which the first hold
-repair lengthens with buffers on ``rst_n``.
+The walk's worst WC setup path runs from the ``alloc_label`` input to the
+``lastrun_wr_label`` output, a path through the unit from port to port. On
+commit ``f3da632``, before the step stopped waiting for the stack top, it
+ran from ``rst_n`` to the ``parent_rd_en`` output, which the first hold
+repair lengthens with buffers on ``rst_n``, and had 156.51 ps of WC setup
+slack and 15.85 ps of BC hold slack. The label unit, laid out again on
+commit ``0038d82``, gave the figures of its row exactly.
 
 The walk passed on its fourth placement. Its eight stack register files
 first faced each other in pairs, as the label unit's do, and the router
@@ -186,12 +201,49 @@ Back to back, as in the walk, the statistics unit left 2,151 violations
 ``8b422f5``), so it faces again. The whole block back to back left 4,470
 (commit ``b4317c5``, about 720 s from its placement), so it faces as well.
 
-The statistics unit and the whole block fail. The two rows above are their
-best runs with the placement that the last commit keeps: the statistics
-unit facing at 25% utilization, the whole block facing at 40%. Both stopped
-in the detailed route, so they have no sign-off timing, area or
-equivalence. The whole-block time counts from its placement, because it
-reused the netlist of its first run.
+Facing again at 25% utilization, the statistics unit left 1,240 violations
+(commit ``31c9d76``, about 360 s), its best figure without the obstruction
+described below. None of these placements routed the statistics unit or
+the whole block. The violations of the statistics unit sat on the first M5
+track outside a pin edge, 0.006 um beyond it: V4 cut spacing between the
+vias of two neighbouring pins, or of a pin and the wire on the next M4
+track, and M5 end-of-line faults between their landing pads. Unlike the
+label unit, whose arrays use at most 22 of the 64 bits of a register file,
+the records use nearly every data pin, so these pins have no free
+neighbour.
+
+We then laid the statistics unit out at reduced sizes, as csw_bins is
+signed off in Coswig-HIST (``syn/layout/runs.mk``). With 512 labels
+(``csw_ccl_stats.ccl_512_labels``, 24 register files on a grid of four
+columns by three rows of pairs) the router left 55 violations, all of the
+same kind at the pin edges (commit ``2cd3887``, 246 s). With 256 labels
+(``csw_ccl_stats.ccl_256_labels``, 12 register files) it routed clean and
+the run passed (the table below). At full size, routing up to M9 in place
+of M7 (``MAX_ROUTING_LAYER=M9`` given to ``make pnr``) left 1,101
+violations, most of them the same V4 cut spacing, plus new minimum step
+faults on M8, so it was not kept.
+
+The V4 obstruction along the pin edges routed the full statistics unit
+clean with the same placement (commit ``f60a8ea``), and the whole block as
+well (849 s from a new synthesis, because the register RTL had changed
+since its last netlist). ``make pnr`` therefore lays out both at full size,
+and both pass. With the obstruction, 512 and 256 labels pass too (the
+table above). The reduced sizes stay defined, for ``make
+pnr-csw_ccl_stats.ccl_512_labels`` and ``make
+pnr-csw_ccl_stats.ccl_256_labels``, but ``make pnr`` leaves them out.
+
+==============================  ========  =======  ========  =======  ===  ======  ======  =====  ===========  ===========  ========
+Run                             WC setup  WC hold  BC setup  BC hold  DRC  Area    Core    Util   Equivalence  Commit       Time (s)
+==============================  ========  =======  ========  =======  ===  ======  ======  =====  ===========  ===========  ========
+csw_ccl_stats.ccl_256_labels    989.60    70.95    1,394.69  14.10    0    8,043   27,680  29.1%  proved       ``2cd3887``  279
+==============================  ========  =======  ========  =======  ===  ======  ======  =====  ===========  ===========  ========
+
+The statistics unit's worst WC setup path runs from ``rst_n`` into its
+accumulator, and its worst BC hold path from the stage-2 label into a
+record register file. The whole block's worst WC setup path is the
+``rst_n`` to ``m_axi_rready`` path of the open items below, and its worst
+BC hold path lies in the walk's look-up (``lastrun1_span_reg`` to
+``lastrun2_span_reg``).
 
 Gate level
 ----------
@@ -267,9 +319,6 @@ at their pins. An earlier run on the same netlist took 297 s.
 Open items
 ----------
 
-* The whole block does not route yet. Its violations sit at the register
-  file pin edges of every array, most of them at the statistics records,
-  although the label unit alone routes clean with the same placement rules.
 * ``rst_n`` reaches ``m_axi_rready`` through logic alone, because the run
   unit gates its ``grp_ready`` with ``rst_n`` and the fetch unit's
   ``m_axi_rready`` follows ``grp_ready``. The first hold repair puts a chain
@@ -278,12 +327,12 @@ Open items
   tree. The walk's worst path (``rst_n`` to ``parent_rd_en``) is of the
   same kind. In the second whole-block run the worst WC setup path after
   the clock tree ran from ``rst_n`` into the fetch unit's
-  ``ar_beat_reg``, with 0.36 ps of slack, so the buffers that hold repair
-  adds to ``rst_n`` leave the whole block no setup margin on its reset
-  paths.
-* The statistics record address was not critical in any layout that
-  reached timing. The statistics unit had 731.93 ps of WC setup slack after
-  the clock tree in its first run, so its RTL is unchanged.
+  ``ar_beat_reg``, with 0.36 ps of slack. In the routed whole block (commit
+  ``f60a8ea``) ``rst_n`` to ``m_axi_rready`` is the worst WC setup path,
+  with 79.76 ps of slack.
+* The statistics record address was not critical in any layout. The
+  routed statistics unit has 681.69 ps of WC setup slack, so its RTL is
+  unchanged.
 * The gate-level runs set the cells' flops and leave the words of the macro
   models at X, so no random macro contents were tried. Every run passed with
   the words at X.
