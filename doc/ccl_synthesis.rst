@@ -48,15 +48,19 @@ register file with a write mask.
 Whole block
 -----------
 
-``make synth-ccl`` on commit ``db1fe49`` meets 2,604 ps at the slow corner.
+``make synth-ccl`` on commit ``596330b``, the RTL of the release, meets
+2,604 ps at the slow corner.
 
 =======  ===========  ==============  =======  ======
 Top      Worst slack  Total negative  Cells    Macros
 =======  ===========  ==============  =======  ======
-csw_ccl  +493.6 ps    0               79,497   98
+csw_ccl  +470.5 ps    0               81,518   98
 =======  ===========  ==============  =======  ======
 
-The worst paths run from the statistics unit's stage-2 label to its stage-3
+The worst paths run from the walk's chain root register into its command
+queue, 14 cells. On commit ``db1fe49``, before the register unit's move to
+``rtl/common`` and the removal of the walk's wait for its stack top, the
+block gave +493.6 ps with 79,497 cells, and its worst paths ran from the statistics unit's stage-2 label to its stage-3
 label through the read address, which drives all 48 record macros. An
 earlier version loaded the RAM addresses under an enable, and its worst path
 (the address register through its own enable multiplexer) left +272.4 ps on
@@ -277,8 +281,10 @@ block by default.
 Results
 ~~~~~~~
 
-``make -j2 gls GLS_BLOCKS=ccl`` on commit ``2a827f2`` passed all 11 runs in
-1,071 s of wall time. It ran on a netlist that ``make pnr`` had synthesized
+``make -j2 gls GLS_BLOCKS=ccl`` on commit ``596330b``, the RTL of the
+release, passed all 11 runs in 745 s of wall time, on a netlist that it
+synthesized itself. Before that, on commit ``2a827f2``, it passed all 11
+runs in 1,071 s. It ran on a netlist that ``make pnr`` had synthesized
 from the same RTL with the same parameters and SDC, which is byte for byte
 the netlist that the target's own synthesis wrote. The zero and random
 starts give the same cycle counts, because reset sets all control state
@@ -311,9 +317,10 @@ Equivalence
 (``make gls-equiv-ccl`` alone), with the check of the HIST builds, a budget
 of one hour and the two macro libraries compared at their pins.
 
-``make gls-equiv GLS_BLOCKS=ccl`` on commit ``0226a4a`` proved the
-netlist of 79,497 cells and 98 macros equal to the RTL in 141 s of its
-3,600 s budget, whole, with registers matched freely and the macros compared
+``make gls-equiv GLS_BLOCKS=ccl`` on commit ``596330b`` proved the netlist
+of 81,518 cells and 98 macros equal to the RTL in 90 s of its 3,600 s
+budget. On commit ``0226a4a`` it proved the netlist of 79,497 cells equal in
+141 s of its budget, whole, with registers matched freely and the macros compared
 at their pins. An earlier run on the same netlist took 297 s.
 
 Open items
