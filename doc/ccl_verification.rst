@@ -304,8 +304,11 @@ copy of the testbench that changes ``rst_n`` at the falling edge, with the
 same number of reset edges, passed on all 20 seeds. The fault is in the
 testbench, not the design. The union-find testbench now changes ``rst_n`` at
 the falling edge, and ``make regress-ccl SEEDS=32`` of ``ccl-uf-reset-pulse``
-and ``ccl-uf-reset`` alone then passed all 64 runs. The whole sweep has not
-been run again since.
+and ``ccl-uf-reset`` alone then passed all 64 runs.
+
+``make regress-ccl SEEDS=32 JOBS=3`` (seeds 1 to 32) on commit ``596330b``,
+the RTL of the release, passed all 1,152 runs of the 36 tests in 50 minutes
+of wall time on a machine shared with other jobs.
 
 Not run
 -------

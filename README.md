@@ -7,12 +7,13 @@ integrator can take either one alone.
 | Block | Top | What it does | State |
 |---|---|---|---|
 | Coswig-HIST | `csw_hist_large`, `csw_hist_small` | histograms, scatter-add and Mapped Real Transform spectra | release 1.0 |
-| Coswig-CCL | `csw_ccl` | connected-component labeling and blob statistics | feature complete, not released |
+| Coswig-CCL | `csw_ccl` | connected-component labeling and blob statistics | release 1.0 |
 
 Both run on one clock at a 384 MHz target in ASAP7, with AXI4 masters for
 memory and an AXI4-Lite slave and one level interrupt for software. They
-share the pixel fetch unit (`csw_fetch`) and the FIFO, skid buffer and RAM
-wrappers of `rtl/common`.
+share the pixel fetch unit (`csw_fetch`) and the modules of `rtl/common`:
+the AXI4-Lite slave channels, the byte merge, the descriptor and completion
+queues of the register units, and the FIFO, skid buffer and RAM wrappers.
 
 ## Coswig-HIST
 
@@ -88,16 +89,24 @@ bounded by the same section at 80 cycles plus its output beats plus the write
 response latency, which the last row checks.
 
 Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth` on commit
-`48518f1`, details in `doc/synthesis.rst`):
+`596330b`, details in `doc/synthesis.rst`):
 
 | Build | Worst slack | Cells | Macros |
 |---|---|---|---|
-| large | +1,000.8 ps | 237,697 | 80 `fakeregfile_128x64` |
-| small | +70.3 ps | 111,456 | 16 `fakeregfile_128x64` |
+| large | +851.5 ps | 245,653 | 80 `fakeregfile_128x64` |
+| small | +6.2 ps | 111,331 | 16 `fakeregfile_128x64` |
 
-The small build's worst path is the add stage of a private lane, which
-synthesis built there as a chain of full adders. csw_private keeps 805.8 ps
-of slack when it is synthesized alone in the small build.
+The private lane now makes its forwarding compares one stage ahead of its
+add, so only registered selects stand in front of the add (commit `af8a5f3`,
+proved equal to the old lane cycle for cycle). On that commit `make synth`
+gave +222.8 ps (small) and +1,081.8 ps (large), against +70.3 ps and
++1,000.8 ps on `48518f1`. After the register unit's move to `rtl/common`
+the small build's margin was lost again in synthesis, although csw_bins did
+not change: its worst path on `596330b` is the side bin accumulate of
+csw_bins, a one-cycle 49-bit add and clamp that synthesis built as a chain
+of full adders. The large build's worst path is an input path from
+`m_axi_awready` through two nets of 70 and 91 loads that synthesis left
+unbuffered. Both are in the known issues.
 
 Layout (`make pnr`, details and every figure in `doc/synthesis.rst`) runs
 unit by unit, because each build is far past 40,000 cells. Each unit is
@@ -106,11 +115,13 @@ and one SDC, timed at the WC and BC corners, and its routed netlist is
 proved equal to its RTL. `make pnr` passed on commit `84abbf8`: all 15 runs
 (every unit of both builds, with csw_bins of the large build at reduced size)
 route with no router violation and no unrouted net, meet setup and hold at
-both corners and are proved equal to their RTL. The two csw_private runs
-passed again on `48518f1` (`make pnr-csw_private.large` and `.small`), the
-only unit that changed after `84abbf8`. The least setup slack is 257.7 ps at
-WC (large csw_private, `48518f1`) and the least hold slack 8.5 ps at BC
-(csw_bins of 4 banks at the large bank size).
+both corners and are proved equal to their RTL. The units changed since were
+laid out again and passed the same way: csw_private of both builds on
+`af8a5f3` (`make pnr PNR_RUNS="csw_private.large csw_private.small"`) and
+csw_regs of both builds on `1241bad`, after the move of its slave to
+`rtl/common`. The least setup slack is 319.4 ps at WC (large csw_private,
+`af8a5f3`) and the least hold slack 8.5 ps at BC (csw_bins of 4 banks at the
+large bank size, `84abbf8`).
 
 Gate level (`make gls` and `make gls-equiv` on commit `48518f1`): the
 `mixed` test (20 jobs on both paths and both modes) passed on both netlists
@@ -222,13 +233,26 @@ error they print holds the text given in that list.
   `bank_ready` low with entries waiting, a marker waiting for room, a sweep
   pass dropped, a threshold at the end flush read, a threshold with a sweep
   flush) are hit only in the unit tests.
-- Whole-design synthesis of the small build has little margin, and its
-  result moves by about 100 ps from one build to the next. It missed the
-  clock by 71.2 ps on commit `84abbf8` (`make synth` failed) and meets it by
-  70.3 ps on `48518f1`, with the worst paths in adds that synthesis built
-  there as chains of full adders. Each unit alone has 770 ps of slack or
-  more. Layout runs unit by unit, so no whole-design path is timed after
-  placement.
+- Whole-design synthesis of the small build moves by 100 ps and more from
+  one build to the next. It failed by 71.2 ps on commit `84abbf8`, met the
+  clock by 70.3 ps on `48518f1` and by 222.8 ps on `af8a5f3` after the
+  private lane's change, and by only 6.2 ps on `596330b` (`make synth`),
+  where the side bin accumulate of csw_bins, unchanged RTL, was built as a
+  ripple chain. The aim of 150 ps on two consecutive commits is not met. The
+  side bin accumulate is the next path to split, as the bank accumulate
+  already is. Each unit alone keeps 770 ps of slack or more, and layout runs
+  unit by unit, so no whole-design path is timed after placement.
+- The large build's whole-design slack fell to +851.5 ps on `596330b`
+  (+1,000.8 ps on `48518f1`). The worst path is an input path from
+  `m_axi_awready` to the write response FIFO of csw_out through nets of 70
+  and 91 loads that synthesis did not buffer. csw_out alone meets the clock
+  in layout with 351.0 ps at WC.
+- The register unit's equivalence after its slave moved to `rtl/common` was
+  shown by the open equivalence flow (`make regs-seq-equiv`, Yosys and ABC,
+  large in 1,055 s and small in 1,043 s on `622dc0c`), which starts both
+  designs with every register at 0. The team's equivalence checker gave no
+  answer within an hour for csw_regs (`make regs-equiv` runs it for
+  csw_ccl_regs only, where it proves equality).
 - The completion bound of direct jobs holds for a job alone in the block
   with no write backpressure. Its 80-cycle allowance has little margin: a
   probe of 42 direct spectral jobs in the small build (a variant of
@@ -287,8 +311,8 @@ labels. A blob's record is written over the AXI4 write master as soon as the
 row after its last row shows that it is complete. The block never stores the
 image or a label image. It is a block of its own, with its own top and file
 list (`csw_ccl`, `rtl/ccl.f`), and builds and tests without Coswig-HIST. The
-two blocks share only the pixel fetch (`csw_fetch`) and the FIFO, skid and
-RAM wrappers of `rtl/common`.
+two blocks share only the pixel fetch (`csw_fetch`) and the modules of
+`rtl/common`.
 
 ```
  s_axil --> csw_ccl_regs --(job context)--> fetch, runs, walk, out     irq <-- csw_ccl_regs
@@ -327,21 +351,24 @@ The specification is `doc/ccl_interface.rst`, the unit interfaces are in
 the test plan is `doc/ccl_verification.rst`, and the register header is
 `include/csw_ccl_regs.h`.
 
-### Status
+### Release 1.0
 
-The block is feature complete and not yet released: every unit of the plan
-is in RTL, wired into `csw_ccl` and tested at the top level, and `VERSION`
-reads `0x00000001`. CI runs its lint, tests, design read and its 30 mutant
-rows. Its line and branch coverage and its formal proofs are not yet part of
-CI, and it has not been laid out, simulated at gate level or proved equal to
-a netlist.
+Release 1.0 is the first release of the block. The `VERSION` register reads
+`0x00010000` (major 1, minor 0). It contains every feature of the
+specification: the foreground window in every pixel format, both
+connectivities, the full record, the area filter, the capacity, the three
+counts, both queues, the interrupt and every error case. No data corruption
+or hang is known. Every figure below was measured on the merged RTL of the
+release (commit `596330b`, whose RTL later commits leave unchanged) unless
+it names another commit.
 
 ### Measured results
 
-Figures from `make test` on commit `db1fe49`, with a 120-cycle read and write
-response latency and no backpressure. Throughput is the ROI's pixels over the
-cycles from the first read address handshake to the retirement of the job.
-Completion latency runs from the last pixel beat accepted to the interrupt.
+Figures from `make test` in the run of `.ci/run` on commit `596330b`, with a
+120-cycle read and write response latency and no backpressure. Throughput is
+the ROI's pixels over the cycles from the first read address handshake to
+the retirement of the job. Completion latency runs from the last pixel beat
+accepted to the interrupt.
 
 | Measurement | Measured | Target | Test |
 |---|---|---|---|
@@ -357,51 +384,51 @@ units alone take 1.02 cycles a pixel (`ccl-uf-row-bound-c4` and `-c8`), so
 the whole block stays close to the walk's own rate there.
 
 Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth-ccl` on commit
-`db1fe49`, details and each unit alone in `doc/ccl_synthesis.rst`): worst
-slack +493.6 ps, 79,497 cells and 98 macros (96 `fakeregfile_128x64`, 2
-`fakeram7_2048x39` for the run buffer). The worst paths are the statistics
-unit's record RAM address, which drives 48 macros.
+`596330b`, details and each unit alone in `doc/ccl_synthesis.rst`): worst
+slack +470.5 ps, 81,518 cells and 98 macros (96 `fakeregfile_128x64`, 2
+`fakeram7_2048x39` for the run buffer). The worst paths run from the walk's
+chain root into its command queue.
 
-Mutants (`make mutants` in the run of `.ci/run` on commit `04cfe40`): of the
-CCL block's 30 rows, 25 were caught by their tests, M36, M50 and M60 were
-proved equivalent by `mutants/prove.sh`, and M53 and M55 are waived with
-their reasons in `mutants/waivers.txt`.
+Layout (`make pnr`, or `make pnr-ccl` for the CCL runs alone; every figure
+and the placements tried are in `doc/ccl_synthesis.rst`): the block is laid
+out whole, and each of its units alone, from one config and the block's own
+SDC, timed at the WC and BC corners, and each routed netlist is proved equal
+to its RTL. All seven CCL runs route with no router violation and no
+unrouted net, meet setup and hold at both corners and are proved equal. The
+fetch unit has the parameters of the large HIST build, whose run serves
+both. Slack is in ps.
+
+| Run | WC setup | BC hold | Area of cells and macros, um2 | Utilization | Commit |
+|---|---|---|---|---|---|
+| `csw_ccl.ccl` (whole block) | 79.8 | 11.1 | 52,600 | 45.7% | `f60a8ea` |
+| `csw_ccl_regs.ccl` | 843.8 | 18.3 | 2,229 | 52.9% | `44767b9` |
+| `csw_ccl_runs.ccl` | 448.9 | 17.9 | 3,636 | 51.4% | `44767b9` |
+| `csw_ccl_walk.ccl` | 320.1 | 12.5 | 11,378 | 27.7% | `0038d82` |
+| `csw_ccl_labels.ccl` | 268.9 | 14.3 | 12,303 | 42.8% | `0038d82` |
+| `csw_ccl_stats.ccl` | 681.7 | 12.5 | 18,882 | 27.5% | `f60a8ea` |
+| `csw_ccl_out.ccl` | 596.0 | 17.4 | 2,910 | 57.1% | `44767b9` |
+
+Each of these commits has the RTL of `596330b`. The statistics unit and the
+whole block routed clean only once a V4 obstruction along every register
+file pin edge kept the router from crowding the vias of neighbouring pins
+onto the first M5 track. Before that they left 1,240 and 3,025 violations.
+The whole block's worst WC path runs from `rst_n` to `m_axi_rready` (see the
+known issues).
+
+Gate level (`make gls GLS_BLOCKS=ccl` on commit `596330b`): the top-level
+tests `smoke`, `random`, `errors`, `reset` and `label-overflow` passed on the
+synthesized `csw_ccl` with the macro models, each once with every flop at 0
+and once with every flop at a random value at start, and the netlist started
+from unknown state left reset with every control output known
+(`gls-ccl-x-start`), 11 runs in all. The whole synthesized `csw_ccl` was
+proved equal to its RTL by the equivalence checker in 90 s
+(`make gls-equiv GLS_BLOCKS=ccl`, same commit).
+
+@CCL_CI@
 
 ### Known issues
 
-- `make coverage` does not run the CCL tests yet, so CI checks no line,
-  branch or cover point figure of the CCL RTL. One run by hand of every CCL
-  test through the same Verilator flow, on commit `c18f5d4`, reached 99.7% of
-  the lines and 99.8% of the branches of the CCL RTL, and left 12 of 235
-  cover points unhit, each explained in `doc/ccl_verification.rst`.
-- There are no formal proofs of the CCL units (`make formal` holds none).
-- The CCL block has not been laid out (`make pnr` has no CCL run), simulated
-  at gate level or proved equal to a netlist. The statistics record address
-  drives 48 macros from one register, and only layout will show its timing
-  after buffering.
-- The per-row cycle bound of the walk is checked in the union-find testbench
-  at its ports; the top-level tests check only the whole job's throughput.
-- `irq` is a level, so records that retire close together share one rise of
-  it. `ccl-mixed` checks that every record is reached through the interrupt,
-  and not that each job has a rise of its own.
-- Write bursts group the records that are waiting, 1 to 4 of them. A
-  capacity that cuts a job's records short in the middle of what could have
-  been one burst is reached only by chance in `ccl-filter`.
-- The statistics record RAM is not cleared. A record is right because the
-  walk always sends a label's first command as a fresh commit, which the
-  union-find and top-level tests check through the records only.
-- The cover properties of the walk for a stack top still being fetched and
-  for an allocation waiting for a label on its way through the free FIFO were
-  never hit in a probe over every CCL test: the stack refill and the free
-  FIFO's bypass keep up in every case tried.
-- The top-level checker binds to three internal names of the walk and label
-  units (`marker_push`, `final_go`, `live_reg`).
-- The register slave and its byte merge repeat the logic of Coswig-HIST's
-  `csw_regs`, and the CCL top-level testbench repeats its register driver,
-  because each block is built without the other's files; a shared slave in
-  `rtl/common` would serve both.
-- The run extraction was tested with 16 lanes only, the shipped value, and
-  `csw_ccl_out` supports only the 256-bit bus.
+@CCL_KNOWN@
 
 ## Layout of the repository
 
@@ -409,13 +436,13 @@ their reasons in `mutants/waivers.txt`.
 |---|---|
 | `rtl/` | Verilog-2005 RTL, one module per file; `large.f` and `small.f` list the HIST builds, `ccl.f` the CCL block |
 | `include/` | register headers for software, `csw_regs.h` and `csw_ccl_regs.h` |
-| `doc/` | for each block its specification, microarchitecture, verification plan and synthesis notes (the CCL ones named `ccl_*`), unit notes of both, the design review of both plans, and the HIST formal proofs and coverage |
+| `doc/` | for each block its specification, microarchitecture, verification plan and synthesis notes (the CCL ones named `ccl_*`), unit notes of both and of the shared register modules, the design review of both plans, and the formal proofs and coverage of both |
 | `dv/` | the HIST top-level testbench and reference model (`dv/tb`, `dv/model`), the CCL ones with its mask library and bound checkers (`dv/ccl`), unit testbenches of both (`dv/units`), the bus interfaces and register driver both top-level testbenches share (`dv/common`), the HIST bound checkers and the shared FIFO and skid checkers (`dv/checkers`), macro models, spectral test cases and their generator |
 | `formal/` | SymbiYosys harnesses and proofs |
 | `model/` | protocol models of the private bins and their flushes |
 | `mutants/` | deliberate test bugs: the table of one-line faults and the scripts that draw, run and prove them |
 | `syn/` | constraints, layout configuration and result summaries |
-| `scripts/` | generator of the twiddle table (`python3 scripts/gen_twiddle_rom.py rtl/csw_twiddle_rom.v`, needs mpmath) |
+| `scripts/` | generator of the twiddle table (`python3 scripts/gen_twiddle_rom.py rtl/csw_twiddle_rom.v`, needs mpmath), and the open equivalence flow of `make regs-seq-equiv` |
 | `tools/` | commands of the simulator, synthesis, router and equivalence checker; see `tools/README.rst` |
 
 ## Running
@@ -427,20 +454,11 @@ The test command is `make ci`, which `.ci/run` calls. It runs:
 | `make lint` | Verilator `-Wall` and slang on both HIST builds and on `csw_ccl`, and Verible's format check of `rtl/` |
 | `make test` | unit and top-level tests of both blocks (HIST on both builds), with the throughput and latency measurements |
 | `make elab` | the synthesis tool reads each HIST build and `csw_ccl` and refuses latches, loops, undriven and multiply driven nets |
-| `make coverage` | every HIST test again under Verilator, line and branch coverage of the HIST RTL |
-| `make formal` | SymbiYosys proofs of HIST units at small sizes |
+| `make coverage` | every test of both blocks again under Verilator, each block gated on its own line, branch and cover point figures |
+| `make formal` | SymbiYosys proofs of units of both blocks at small sizes |
 | `make mutants` | the 60 deliberate test bugs, 30 a block, each in a copy of the repository against its test |
 
-`.ci/run` on a clean clone with an empty `HOME` passed in 21 minutes on this
-8-core machine, on commit `50484eb` (and in 19 minutes on `04cfe40`), with
-both blocks: 255 tests passed and
-the one HIST known issue failed as listed, and every one of the 60 mutant
-rows was killed, proved equivalent or waived. Before the CCL block, the run
-took 22 minutes on commit `48518f1`, and 52 minutes pinned to two cores
-(`taskset`) on commit `9137673` with other jobs on the machine; the CCL
-block's share has not been timed on two cores. Each coverage build keeps
-only its binary and log, and the build folder stayed under 0.5 GB on
-`48518f1`.
+@CI_RUN@
 
 Outside CI:
 
@@ -448,9 +466,11 @@ Outside CI:
 |---|---|
 | `make synth` | synthesis of both HIST builds whole, timed at the slow corner |
 | `make synth-ccl` | synthesis of the CCL block whole, timed at the slow corner |
-| `make pnr` | layout of the HIST units one by one, timed at both corners, each routed netlist proved equal to its RTL |
-| `make gls` | each HIST build synthesized whole, then a top-level test and a start from unknown state on the netlist |
-| `make gls-equiv` | the whole synthesized HIST builds proved equal to their RTL |
+| `make pnr` | layout of the units of both blocks one by one (`make pnr-ccl` for the CCL runs alone), timed at both corners, each routed netlist proved equal to its RTL |
+| `make gls` | each HIST build and `csw_ccl` synthesized whole, then top-level tests and a start from unknown state on each netlist (`GLS_BLOCKS=hist` or `ccl` for one block) |
+| `make gls-equiv` | the whole synthesized HIST builds and `csw_ccl` proved equal to their RTL |
+| `make regs-equiv` | the CCL register unit proved equal to that of the base commit it names by the equivalence checker |
+| `make regs-seq-equiv` | the HIST register unit of both builds proved equal to that of the base commit by the open equivalence flow |
 | `make formal-extra` | proofs that do not finish within the time-out of `make formal` |
 | `make regress` | the random HIST top-level tests over many seeds (`SEEDS`, `SEED_START`, `REGRESS_TESTS`) |
 | `make regress-ccl` | the random and stress CCL tests over many seeds (`SEEDS`, `SEED_START`, `CCL_REGRESS_TESTS`) |
