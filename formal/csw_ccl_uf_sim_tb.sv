@@ -119,9 +119,17 @@ module tb;
         $error("%m failed");
       end
 
+      // Hierarchical names inside a ranged delay do not resolve in the coverage
+      // build, so the two properties with one read the harness through wires.
+      wire harness_checking = u_harness.checking;
+      wire harness_row_end_take = u_harness.row_end_take;
+      wire harness_tables_ready = u_harness.tables_ready;
+      wire harness_walk_busy = u_harness.walk_busy;
+      wire harness_walk_moves = u_harness.walk_moves;
+
       sva_row_end_work :
-      assert property (@(posedge clk) disable iff (!u_harness.checking)
-          u_harness.row_end_take |=> ##[0:ROW_END_LIMIT-1] u_harness.tables_ready)
+      assert property (@(posedge clk) disable iff (!harness_checking)
+          harness_row_end_take |=> ##[0:ROW_END_LIMIT-1] harness_tables_ready)
       else begin
         sva_failures++;
         $error("%m failed");
@@ -146,9 +154,9 @@ module tb;
       end
 
         sva_stall :
-        assert property (@(posedge clk) disable iff (!u_harness.checking)
-            u_harness.walk_busy && !u_harness.walk_moves |->
-            ##[1:STALL_LIMIT] (!u_harness.walk_busy || u_harness.walk_moves))
+        assert property (@(posedge clk) disable iff (!harness_checking)
+            harness_walk_busy && !harness_walk_moves |->
+            ##[1:STALL_LIMIT] (!harness_walk_busy || harness_walk_moves))
         else begin
         sva_failures++;
         $error("%m failed");
