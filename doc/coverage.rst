@@ -80,8 +80,8 @@ printed figure names its block and build, for example::
 Results
 -------
 
-The HIST figures below are from ``make coverage`` on commit ``48518f1``, in
-the run of ``.ci/run``, where 168 of the 169 tests passed.
+The figures below are from ``make coverage`` on commit ``dc2a13b``, in the
+run of ``.ci/run``, where 268 of the 269 tests passed.
 ``top-small-measure-spectral`` failed as it does in ``make test`` (it is on
 the known-issues list), so its coverage is not counted, and the target
 passed.
@@ -89,9 +89,9 @@ passed.
 =================  ================  ==============
 Coswig-HIST        Lines             Branches
 =================  ================  ==============
-large build        3400/3445, 98.7%  866/876, 98.9%
-small build        3392/3442, 98.5%  852/874, 97.5%
-both builds        3402/3446, 98.7%  869/876, 99.2%
+large build        3400/3445, 98.7%  860/870, 98.9%
+small build        3392/3442, 98.5%  846/868, 97.5%
+both builds        3402/3446, 98.7%  863/870, 99.2%
 =================  ================  ==============
 
 Files below 90% in both builds together are ``csw_conflict_tree.v`` (1 of 27
@@ -104,15 +104,13 @@ The generated twiddle table (``csw_twiddle_rom.v``) holds 1,591 of the
 lines, all covered, and no branch, because each of its ``case`` items stands
 on a line of its own.
 
-The CCL figures are from commit ``9682bb3``. Its 87 ``ccl-`` test targets
-were run with the settings of ``make coverage`` and merged by its
-``report.sh``, and all 87 passed. The HIST half of the target was not run
-again on that commit.
+The CCL figures count the ``ccl-`` tests and the simulations of the CCL
+formal harnesses, 98 tests in all.
 
 =================  ================  ==============
 Coswig-CCL         Lines             Branches
 =================  ================  ==============
-ccl build          1439/1443, 99.7%  599/600, 99.8%
+ccl build          1437/1441, 99.7%  594/595, 99.8%
 =================  ================  ==============
 
 The figure includes the shared files, which the CCL tests cover in full
@@ -189,7 +187,7 @@ all six in the unit tests of csw_conflict and csw_private. The last miss is
 ``cover_read_clamped`` of the 48-bit harness (``u_wide``) in the simulation
 of the shared bin unit's formal harness.
 
-Over the CCL tests, 223 of the 235 points were hit on commit ``9682bb3``.
+Over the CCL tests, 241 of the 251 points were hit on commit ``dc2a13b``.
 Ten are cross bins that cannot occur, and each is waived:
 
 * ``csw_ccl_tb_pkg.burst_cg.records_offset_cross``, six bins, a write burst
@@ -212,18 +210,16 @@ notes give both arguments.
 Run time
 --------
 
-``make coverage`` is build-bound. The runs take seconds (the longest CCL run,
-``ccl-uf-all4x4-c8``, under two minutes), while every distinct set of compile
-arguments is a build of its own. The 87 CCL tests need 68 builds, most of them
-for the parameters of the union-find and unit testbenches.
+``make coverage`` is mostly build-bound. Most runs take seconds, while every
+distinct set of compile arguments is a build of its own, and the CCL tests
+need about 70 builds, most of them for the parameters of the union-find and
+unit testbenches.
 
-On commit ``9682bb3`` the 80 CCL tests that had not yet run took 55 minutes
-with ``JOBS=3`` on a machine loaded by other jobs (load average 40 to 55 on
-8 cores), and used 3,888 CPU seconds. The seven others (the CCL top-level
-build among them) add about 500. With 8 cores and no other load this is
-about 10 minutes on top of the HIST share, so we expect ``.ci/run`` to take
-about 31 minutes against its 21 minutes without the CCL tests. A full
-``make coverage`` with ``JOBS=3`` was not timed on an idle machine.
+In the run of ``.ci/run`` on commit ``dc2a13b``, on eight cores shared with
+other jobs, lint, test, elab and coverage of both blocks together took about
+35 minutes. The longest run is ``ccl-full-frame``, about 8 minutes under
+Verilator with coverage, so it starts first. ``make coverage`` was not timed
+alone or on an idle machine.
 
 No test is left out to save time. The three top-level testbenches, the
 largest builds, start first.

@@ -130,24 +130,27 @@ state, left reset with every control output known and ran a job to its
 completion record. Each whole synthesized
 build was proved equal to its RTL (large in 193 s, small in 65 s).
 
-Proofs (`make formal` on commit `48518f1`, in the run of `.ci/run`,
-described in `doc/formal.rst`): all 25 tasks passed. A task also fails when
+Proofs (`make formal` on commit `dc2a13b`, run alone,
+described in `doc/formal.rst`): all 25 HIST tasks passed. A task also fails when
 its model holds no assertion (or no cover) or fails the Yosys check.
 Thirteen are proofs for every state by k-induction, eight are bounded at
 depths of 8 to 25 cycles, and four show by cover traces what the bounded
 depths reach.
 
-Coverage (`make coverage` on commit `48518f1`, described in
-`doc/coverage.rst`): 98.7% of the lines and 99.2% of the branches of `rtl/`
-over both builds (large 98.7% and 98.9%, small 98.5% and 97.5%), with no
+Coverage (`make coverage` in the run of `.ci/run` on commit `dc2a13b`,
+described in `doc/coverage.rst`): 98.7% of the lines and 99.2% of the
+branches of the HIST RTL over both builds (large 98.7% and 98.9%, small 98.5% and 97.5%), with no
 exclusion. Of the 214 cover points (covergroup bins and cover properties),
 210 were hit over both builds, and the four others are cross bins that
 cannot occur, waived with their reasons in `dv/coverage/cover_waivers.txt`.
 
-Mutants (`make mutants` on commit `48518f1`): 27 of the 30 deliberate test
+Mutants (`make mutants` on commit `dc2a13b`): 27 of the 30 deliberate test
 bugs were caught by their tests, M13 was proved equivalent to the design by
 Yosys's SAT equivalence check of depth 5 (`mutants/prove.sh`), and M16 and
-M17 are waived with their reasons in `mutants/waivers.txt`.
+M17 are waived with their reasons in `mutants/waivers.txt`. Three rows whose
+lines moved into the shared register modules left the table
+(`mutants/removed.tsv`), and M66 to M68 were drawn on the register unit in
+their place.
 
 Seed sweep (`make regress`, outside CI, described in `doc/verification.rst`):
 2,364 runs of the random and backpressure top-level tests on both builds
@@ -424,11 +427,84 @@ from unknown state left reset with every control output known
 proved equal to its RTL by the equivalence checker in 90 s
 (`make gls-equiv GLS_BLOCKS=ccl`, same commit).
 
-@CCL_CI@
+Proofs (`make formal` on commit `dc2a13b`, described in `doc/formal.rst`):
+14 CCL tasks passed beside the 25 of Coswig-HIST, all 39 in 9 minutes with
+four at once. At 8 labels and rows of 8 pixels, six proofs by k-induction
+show that the label unit never hands out a live label, holds every label
+once between jobs and after every rebuild, gives a fresh label itself as
+parent before any read, and replays each row's merge log to the parents of
+a sequential replay (review case C1). Two proofs by PDR show that the walk's
+open-class stack always has its top entry in flops and that it is the top of
+a reference stack. Three bounded proofs of the walk, label and statistics
+units together check the conservation of area, sum of x and sum of values
+at each job marker (depth 42), the walk's own ledger (depth 38), and the
+per-row cycle bound with the label unit's row-end time (review case C3,
+depth 40). Three cover tasks show what the harnesses reach.
+
+Coverage (`make coverage` in the run of `.ci/run` on commit `dc2a13b`,
+described in `doc/coverage.rst`): the CCL tests reached 99.7% of the lines (1,437 of 1,441) and 99.8% of the
+branches (594 of 595) of
+the files of `rtl/ccl.f`, shared files included, with no exclusion. Of the
+251 cover points (covergroup bins and cover properties), 241 were hit, and the ten others are cross bins that cannot occur,
+waived with their reasons in `dv/coverage/cover_waivers.txt`.
+
+Mutants (`make mutants` on commit `dc2a13b`): of the CCL block's 30 rows, 25 were caught by their
+tests, M36, M50 and M60 were proved equivalent by `mutants/prove.sh`, and
+M53 and M55 are waived with their reasons in `mutants/waivers.txt`. Two
+rows whose lines moved into the shared register modules left the table
+(`mutants/removed.tsv`), and M69 and M70 were drawn on the register unit in
+their place.
+
+Seed sweep (`make regress-ccl SEEDS=32`, outside CI, on commit `596330b`):
+all 1,152 runs of the 36 random and stress tests passed over seeds 1 to 32.
 
 ### Known issues
 
-@CCL_KNOWN@
+- `make formal` proves the CCL units at 8 labels and rows of 8 pixels (the
+  walk stack at 16 entries of one-bit labels). The label unit's ownership and
+  replay proofs and the walk stack proofs hold for every state by induction.
+  The proofs of the walk, label and statistics units together are bounded:
+  sums conservation at depth 42, the walk ledger at 38, and the row and
+  row-end bounds at 40, which reaches one-row jobs only. A job with a union
+  needs about 58 steps, and the depth-60 tasks (`make formal-extra`) time out
+  at steps 41 and 52. Conservation across unions, gathers and record
+  forwarding is therefore checked in simulation only (`formal-sim-ccl-uf`
+  and the record checks of every union-find and top-level test), and label
+  overflow is reached by no proof.
+- The per-row cycle bound of the walk is checked in the union-find testbench
+  at its ports and in the bounded progress proof; the top-level tests check
+  only the whole job's throughput.
+- Every ready and valid output of the CCL units is held low in reset by an
+  AND with `rst_n`, so `rst_n` reaches `m_axi_rready` and some RAM enables
+  through logic alone. The hold repair buffers `rst_n` into a long chain,
+  and `rst_n` to `m_axi_rready` is the worst WC path of the routed block
+  (79.8 ps); an earlier placement left a path from `rst_n` into the fetch
+  unit with only 0.36 ps after the clock tree. A reset flop per unit would
+  take `rst_n` off these paths.
+- `irq` is a level, so records that retire close together share one rise of
+  it. `ccl-mixed` checks that every record is reached through the interrupt,
+  and not that each job has a rise of its own.
+- Write bursts reach four records only when the write address channel holds
+  records back; with a slow write data channel they stay at three or fewer.
+  `ccl-capacity-burst` forces four-record bursts through `awready` to place
+  a capacity cut inside one.
+- The top-level reset test holds reset for two sampled edges or more. A
+  one-cycle reset is tested only in the union-find testbench
+  (`ccl-uf-reset-pulse`).
+- The statistics record RAM is not cleared. A record is right because the
+  walk always sends a label's first command as a fresh commit, which the
+  union-find and top-level tests check through the records only.
+- The top-level checker binds to three internal names of the walk and label
+  units (`marker_push`, `final_go`, `live_reg`).
+- The gate-level runs use zero delays and start the macro models' words at
+  X; the random start sets flops only.
+- The BC hold slack of every CCL layout run is positive but under the 20 ps
+  margin that the hold repair aims for, as in the HIST units.
+- The equivalence proof of mutant M36 at the walk's top took 534 s on a
+  loaded machine, against the 900 s budget of `mutants/prove.sh`; a slower
+  machine could count it as a survivor.
+- The run extraction was tested with 16 lanes only, the shipped value, and
+  `csw_ccl_out` supports only the 256-bit bus.
 
 ## Layout of the repository
 
@@ -458,7 +534,20 @@ The test command is `make ci`, which `.ci/run` calls. It runs:
 | `make formal` | SymbiYosys proofs of units of both blocks at small sizes |
 | `make mutants` | the 60 deliberate test bugs, 30 a block, each in a copy of the repository against its test |
 
-@CI_RUN@
+`.ci/run` on a clean clone with an empty `HOME`, on commit `dc2a13b` and on
+this 8-core machine shared with other jobs, passed lint, test (268 tests
+passed, and the one HIST known issue failed as listed), elab and coverage
+(both blocks gated and passed) in about 35 minutes. Its formal and mutant
+stages were still running when this was written; the same commit passed
+`make formal` (39 tasks, 9 minutes at four jobs) and `make mutants` (all 60
+rows killed, proved equivalent or waived, 17 minutes) when run alone. The
+run on `596330b` before it stopped in coverage, where the union-find
+harness simulation did not build under Verilator; `dc2a13b` fixes that
+testbench. Before the CCL coverage and proofs joined, the run took
+21 minutes on commit `50484eb`, and 52 minutes pinned to two cores
+(`taskset`) on commit `9137673`; the present set has not been timed on two
+cores or on an idle machine. Each coverage build keeps only its binary and
+log, and the build folder stayed under 0.5 GB on `48518f1`.
 
 Outside CI:
 
