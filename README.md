@@ -65,7 +65,7 @@ The specification is `doc/interface.rst`, and the register header is
 
 ### Measured results
 
-Figures from `make test` on commit `48518f1` (the `top-<build>-measure`,
+Figures from `make test` on commit `dc2a13b`, the same as on `48518f1` (the `top-<build>-measure`,
 `-measure-spectral` and `-measure-direct` tests): 256x256 random 12-bit
 pixels on bus-aligned rows, 120-cycle read and write response latency, no
 backpressure, registers at reset values. Throughput is pixels over the cycles
@@ -367,7 +367,7 @@ it names another commit.
 
 ### Measured results
 
-Figures from `make test` in the run of `.ci/run` on commit `596330b`, with a
+Figures from `make test` in the run of `.ci/run` on commit `dc2a13b`, with a
 120-cycle read and write response latency and no backpressure. Throughput is
 the ROI's pixels over the cycles from the first read address handshake to
 the retirement of the job. Completion latency runs from the last pixel beat
