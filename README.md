@@ -431,8 +431,8 @@ Proofs (`make formal` on commit `dc2a13b`, described in `doc/formal.rst`):
 14 CCL tasks passed beside the 25 of Coswig-HIST, all 39 in 9 minutes with
 four at once. At 8 labels and rows of 8 pixels, six proofs by k-induction
 show that the label unit never hands out a live label, holds every label
-once between jobs and after every rebuild, gives a fresh label itself as
-parent before any read, and replays each row's merge log to the parents of
+once between jobs and after every rebuild, makes a fresh label its own
+parent before any read can reach it, and replays each row's merge log to the parents of
 a sequential replay (review case C1). Two proofs by PDR show that the walk's
 open-class stack always has its top entry in flops and that it is the top of
 a reference stack. Three bounded proofs of the walk, label and statistics
@@ -442,14 +442,15 @@ per-row cycle bound with the label unit's row-end time (review case C3,
 depth 40). Three cover tasks show what the harnesses reach.
 
 Coverage (`make coverage` in the run of `.ci/run` on commit `dc2a13b`,
-described in `doc/coverage.rst`): the CCL tests reached 99.7% of the lines (1,437 of 1,441) and 99.8% of the
-branches (594 of 595) of
-the files of `rtl/ccl.f`, shared files included, with no exclusion. Of the
-251 cover points (covergroup bins and cover properties), 241 were hit, and the ten others are cross bins that cannot occur,
-waived with their reasons in `dv/coverage/cover_waivers.txt`.
+described in `doc/coverage.rst`): the CCL tests reached 99.7% of the lines
+(1,437 of 1,441) and 99.8% of the branches (594 of 595) of the files of
+`rtl/ccl.f`, shared files included, with no exclusion. Of the 251 cover
+points (covergroup bins and cover properties), 241 were hit, and the ten
+others are cross bins that cannot occur, waived with their reasons in
+`dv/coverage/cover_waivers.txt`.
 
-Mutants (`make mutants` on commit `dc2a13b`): of the CCL block's 30 rows, 25 were caught by their
-tests, M36, M50 and M60 were proved equivalent by `mutants/prove.sh`, and
+Mutants (`make mutants` on commit `dc2a13b`): of the CCL block's 30 rows,
+25 were caught by their tests, M36, M50 and M60 were proved equivalent by `mutants/prove.sh`, and
 M53 and M55 are waived with their reasons in `mutants/waivers.txt`. Two
 rows whose lines moved into the shared register modules left the table
 (`mutants/removed.tsv`), and M69 and M70 were drawn on the register unit in
