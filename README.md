@@ -535,15 +535,13 @@ The test command is `make ci`, which `.ci/run` calls. It runs:
 | `make formal` | SymbiYosys proofs of units of both blocks at small sizes |
 | `make mutants` | the 60 deliberate test bugs, 30 a block, each in a copy of the repository against its test |
 
-`.ci/run` on a clean clone with an empty `HOME`, on commit `dc2a13b` and on
-this 8-core machine shared with other jobs, passed lint, test (268 tests
-passed, and the one HIST known issue failed as listed), elab and coverage
-(both blocks gated and passed) in about 35 minutes. Its formal and mutant
-stages were still running when this was written; the same commit passed
-`make formal` (39 tasks, 9 minutes at four jobs) and `make mutants` (all 60
-rows killed, proved equivalent or waived, 17 minutes) when run alone. The
-run on `596330b` before it stopped in coverage, where the union-find
-harness simulation did not build under Verilator; `dc2a13b` fixes that
+`.ci/run` on a clean clone with an empty `HOME` passed on commit `dc2a13b`
+in 50 minutes on this 8-core machine, which other jobs shared for its first
+half: 268 tests passed and the one HIST known issue failed as listed, both
+blocks passed their coverage gates, all 39 formal tasks passed, and every one
+of the 60 mutant rows was killed, proved equivalent or waived. The run on
+`596330b` before it stopped in coverage, where the union-find harness
+simulation did not build under Verilator; `dc2a13b` fixes that
 testbench. Before the CCL coverage and proofs joined, the run took
 21 minutes on commit `50484eb`, and 52 minutes pinned to two cores
 (`taskset`) on commit `9137673`; the present set has not been timed on two
