@@ -10,6 +10,7 @@ KNOWN_ISSUES := dv/known_issues.txt
 MACRO_MODELS := dv/macros/fakeregfile_128x64.v
 BUILDS := large small
 CCL_MACRO_MODELS := dv/macros/fakeregfile_128x64.v dv/macros/fakeram7_2048x39.v
+HDR_MACRO_MODELS := dv/macros/fakeregfile_128x64.v
 
 # Each test fragment appends its names to TESTS and defines test-NAME.
 TESTS :=
@@ -17,6 +18,7 @@ include $(sort $(wildcard dv/units/*/unit.mk))
 include $(wildcard dv/tb/tests.mk)
 include $(wildcard dv/tb/regress.mk)
 include $(sort $(wildcard dv/ccl/*/*.mk))
+include $(sort $(wildcard dv/hdr/*/*.mk))
 
 # Coverage, formal proofs and protocol models
 include $(wildcard dv/coverage/coverage.mk formal/formal.mk model/model.mk dv/gls/gls.mk)
@@ -60,6 +62,10 @@ lint:
 	@verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/ccl.f $(CCL_MACRO_MODELS) --top-module csw_ccl
 	@echo "lint slang ccl"
 	@slang -q -f rtl/ccl.f $(CCL_MACRO_MODELS) --top csw_ccl -Wextra -Wno-unused-but-set-net
+	@echo "lint verilator hdr"
+	@verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/hdr.f $(HDR_MACRO_MODELS) --top-module csw_hdr
+	@echo "lint slang hdr"
+	@slang -q -f rtl/hdr.f $(HDR_MACRO_MODELS) --top csw_hdr -Wextra -Wno-unused-but-set-net
 	@echo "lint passed"
 
 # SIMULATION
@@ -77,6 +83,8 @@ elab:
 	done
 	@echo "elab ccl"
 	@$(call elab_design,csw_ccl,rtl/ccl.f,$(CCL_MACRO_MODELS))
+	@echo "elab hdr"
+	@$(call elab_design,csw_hdr,rtl/hdr.f,$(HDR_MACRO_MODELS))
 	@echo "elab passed"
 
 # SYNTHESIS (outside continuous integration)

@@ -1,0 +1,14 @@
++incdir+rtl/include
+rtl/common/csw_fifo.v
+rtl/common/csw_skid.v
+rtl/common/csw_ram_1r1w.v
+rtl/common/csw_axil_slave.v
+rtl/common/csw_byte_merge.v
+rtl/common/csw_desc_queue.v
+rtl/common/csw_done_queue.v
+rtl/csw_hdr_regs.v
+rtl/csw_hdr_fetch.v
+rtl/csw_hdr_merge.v
+rtl/csw_hdr_tnr.v
+rtl/csw_hdr_out.v
+rtl/csw_hdr.v
