@@ -22,6 +22,7 @@ include $(sort $(wildcard dv/hdr/*/*.mk))
 
 # Coverage, formal proofs and protocol models
 include $(wildcard dv/coverage/coverage.mk formal/formal.mk model/model.mk dv/gls/gls.mk)
+include $(sort $(wildcard syn/equiv/*.mk))
 
 .PHONY: all ci lint test elab coverage formal mutants synth pnr pnr-ccl model clean $(addprefix test-,$(TESTS))
 
