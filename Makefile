@@ -96,6 +96,7 @@ SYNTH_BUILDS ?= large small
 SYNTH_UNITS ?=
 SYNTH_SDC := syn/csw_hist.sdc
 SYNTH_SDC_ccl := syn/csw_ccl.sdc
+SYNTH_SDC_hdr := syn/csw_hdr.sdc
 # $(call synth_sdc,BUILD): the constraints of the block that BUILD belongs to
 synth_sdc = $(or $(SYNTH_SDC_$(1)),$(SYNTH_SDC))
 SYNTH_VALUES_large := LANES=16 AXI_DATA_WIDTH=256 SHARED_BINS=4096 BANKS=16 PRIV_BINS=256
@@ -117,6 +118,16 @@ SYNTH_PARAMS_csw_ccl_labels := MAX_WIDTH LABELS
 SYNTH_PARAMS_csw_ccl_stats := LABELS
 SYNTH_PARAMS_csw_ccl_out := AXI_DATA_WIDTH
 SYNTH_PARAMS_csw_ccl := LANES AXI_DATA_WIDTH MAX_WIDTH MAX_HEIGHT LABELS
+# The HDR block has one build, named hdr for its units, for example
+#   make synth SYNTH_UNITS=csw_hdr_tnr SYNTH_BUILDS=hdr
+SYNTH_VALUES_hdr := LANES=8 AXI_DATA_WIDTH=256 MAX_WIDTH=4096 MAX_HEIGHT=4096 EXPOSURES=4 \
+  PARAM_SETS=4
+SYNTH_PARAMS_csw_hdr_regs := LANES MAX_WIDTH MAX_HEIGHT EXPOSURES PARAM_SETS
+SYNTH_PARAMS_csw_hdr_fetch := LANES AXI_DATA_WIDTH MAX_WIDTH MAX_HEIGHT EXPOSURES PARAM_SETS
+SYNTH_PARAMS_csw_hdr_merge := LANES EXPOSURES PARAM_SETS
+SYNTH_PARAMS_csw_hdr_tnr := LANES MAX_WIDTH PARAM_SETS
+SYNTH_PARAMS_csw_hdr_out := LANES AXI_DATA_WIDTH
+SYNTH_PARAMS_csw_hdr := LANES AXI_DATA_WIDTH MAX_WIDTH MAX_HEIGHT EXPOSURES PARAM_SETS
 synth_values = $(filter $(addsuffix =%,$(SYNTH_PARAMS_$(1))),$(SYNTH_VALUES_$(2)))
 SYNTH_RUNS := $(foreach unit,$(SYNTH_UNITS),$(addprefix synth-$(unit).,$(SYNTH_BUILDS)))
 
@@ -151,6 +162,15 @@ synth-ccl:
 	@$(call synth_design,csw_ccl,rtl/ccl.f,$(call synth_sdc,ccl),$(BUILD)/synth/ccl) \
 	  || { echo "synthesis of csw_ccl failed, see $(BUILD)/synth/ccl/synth.log"; exit 1; }
 	@syn/summary.sh $(BUILD)/synth/ccl
+
+# The HDR block whole, at its shipped parameters
+.PHONY: synth-hdr
+synth-hdr:
+	@mkdir -p $(BUILD)/synth/hdr
+	@echo "synth hdr"
+	@$(call synth_design,csw_hdr,rtl/hdr.f,$(call synth_sdc,hdr),$(BUILD)/synth/hdr) \
+	  || { echo "synthesis of csw_hdr failed, see $(BUILD)/synth/hdr/synth.log"; exit 1; }
+	@syn/summary.sh $(BUILD)/synth/hdr
 
 # One unit alone, in a folder of its own; its sub-modules are found by file name.
 synth-%:

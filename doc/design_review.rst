@@ -198,3 +198,87 @@ flood fill. Each row below is a case that broke the plan.
        both connectivities); ``csw_ccl_uf.progress`` in ``make formal`` (the
        row bound and the label unit's row-end time, bounded at depth 40 at 8
        labels and rows of 8)
+
+Review of the HDR plan
+----------------------
+
+The plan of the HDR block was reviewed in the same way before any design
+work, by one reviewer who worked jobs through queue and arithmetic models.
+The reviewer found the throughput targets, the latency margin, the write
+response budget, the blend widths, the RAM sizes, the 25-bit counts, the
+in-place ordering within a job, height 1, the barrier, the set lock count,
+the completion reservation and bad descriptors sound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - H1
+     - E = 1 without denoise on a 1,024 x 256 frame. Reads arrive at 16
+       pixels a cycle while the lanes take 8, so issue filled the whole
+       landing buffer. At the last read beat about 56 landed slices were
+       still waiting, and the job completed about 1,180 cycles after it
+       against 400.
+     - high
+     - Issue is paced to the lanes. A slice of n pixels goes out no sooner
+       than n / 8 cycles after the slice before, which keeps the landed data
+       to about one slice ahead of the lanes.
+     - ``hdr-measure-latency`` (E = 1 to 4, with and without denoise, at
+       120-cycle read and write latency, against W / 8 + 272 cycles);
+       ``hdr-fetch-pacing`` (the spacing of slice starts in the fetch unit
+       test)
+   * - H2
+     - Job A (E = 1, no denoise, all 8 banks) followed by job B (E = 4 with
+       denoise, one bank a stream). B's first exposure landed in bank 0,
+       which still held A's unread slices, so A's output was corrupted, or B
+       stalled under a sharing rule the plan did not give.
+     - high
+     - One ring of 64 burst slots in issue order for every job. Slot n sits
+       in bank n mod 8, a slice takes consecutive slots so its bursts sit in
+       distinct banks, and slots are freed in order.
+     - ``hdr-alternate`` (E = 1 without and E = 4 with denoise back to back,
+       word for word); ``hdr-random`` and ``hdr-mixed``; ``hdr-fetch-mix``
+       (slot order and bank use for every stream mix and every job boundary
+       between two mixes, checked by the fetch checker)
+   * - H3
+     - Width 16 with denoise. The slice's previous-frame words fit in its
+       first burst and the second would have had no bytes. Skipping it left
+       a group waiting forever, and issuing one beat never freed its slot,
+       hung after 8 to 16 rows and read past the frame on the last row.
+     - high
+     - A previous-frame burst is issued only for a half of the slice that
+       holds pixels. Slots are taken per burst issued, and a group waits only
+       on the bursts it reads.
+     - ``hdr-widths`` (widths 16, 48, 1,040 and 4,000 with denoise for E = 1
+       and 4, with every read checked against the frames);
+       ``hdr-fetch-partial`` (every partial last slice)
+   * - H4
+     - E = 2 with a read error on the first beat of row 200. Rows up to about
+       198 were already written, yet two sections of the plan said that a
+       failed job writes nothing and a third said it writes a prefix, so no
+       test could be written.
+     - medium
+     - The job writes the exact raster-order prefix whose windows arrived,
+       ending on a group boundary, and retires after its last write
+       response. The interface specification gives the group where the
+       prefix ends.
+     - ``hdr-read-error`` (failed bursts at random beats) and
+       ``hdr-read-error-edges`` (the first and last beat of a row and of a
+       frame), each prefix checked word for word with nothing written after
+       it; ``hdr-fetch-error`` and ``hdr-tnr-cut`` (unit tests)
+   * - H5
+     - The denoise state is the integer output, so it does not move while
+       ``|acc - p| < 128 / b``. With about 1 LSB of merged noise, 8 frames
+       left 0.93 of the noise at b = 32 and 0.54 at b = 64, and no table
+       reached the target of 0.5.
+     - medium
+     - The interface specification states the dead zone and the scale that
+       avoids it: denoised jobs run the longest exposure at a gain of at
+       least 4.0.
+     - ``hdr-scene-noise`` (1 raw LSB of noise, gain 4.0, 8 frames, printing
+       the measured ratio)

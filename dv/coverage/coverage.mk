@@ -8,7 +8,8 @@ COV_LIMIT := 90
 # The three top-level testbenches take longest to build, so a test of each starts first,
 # the full-frame CCL test among them because it runs longest.
 # The lists are expanded late, because test fragments included after this one add to TESTS.
-COV_TESTS = $(TESTS)
+# Coswig-HDR's tests stay out until its own coverage gate is set.
+COV_TESTS = $(filter-out hdr-%,$(TESTS))
 COV_FIRST = $(firstword $(filter top-large-%,$(TESTS))) $(firstword $(filter top-small-%,$(TESTS))) \
   $(filter ccl-full-frame,$(TESTS))
 COV_ORDER = $(COV_FIRST) $(filter-out $(COV_FIRST),$(COV_TESTS))
