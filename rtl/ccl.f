@@ -7,6 +7,7 @@ rtl/common/csw_axil_slave.v
 rtl/common/csw_byte_merge.v
 rtl/common/csw_desc_queue.v
 rtl/common/csw_done_queue.v
+rtl/common/csw_write_retire.v
 rtl/csw_fetch.v
 rtl/csw_fetch_align.v
 rtl/csw_ccl_regs_queue.v

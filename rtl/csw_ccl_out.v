@@ -92,9 +92,6 @@ module csw_ccl_out #(
   localparam PENDING_DEPTH = 32;  // bursts and job ends waiting for their turn to retire
   localparam SUMMARY_WIDTH = 3 + 3 * COUNT_WIDTH;
   localparam [1:0] BURST_INCR = 2'b01;
-  localparam [1:0] RESPONSE_OKAY = 2'b00;
-  localparam PENDING_BURST = 1'b0;
-  localparam PENDING_JOB_END = 1'b1;
 
   // JOB CONTEXT
   // Contexts are read at the record intake and leave at the job's marker.
@@ -411,118 +408,34 @@ module csw_ccl_out #(
   // RETIREMENT ORDER
   // Every burst and every job end enters one queue in issue order. A burst
   // leaves with its write response, and a job end at the head retires its job.
-  wire                               pending_valid;
-  wire                               pending_head;
-  wire                               pending_pop;
-  wire [$clog2(PENDING_DEPTH+1)-1:0] pending_level;
-  wire                               pending_push = close_now || marker_fire;
-  wire                               pending_kind = marker_fire ? PENDING_JOB_END : PENDING_BURST;
+  wire                     pending_push = close_now || marker_fire;
+  wire [SUMMARY_WIDTH-1:0] retire_summary;
 
-  csw_fifo #(
-      .WIDTH(1),
-      .DEPTH(PENDING_DEPTH)
-  ) u_pending_fifo (
+  csw_write_retire #(
+      .PENDING_DEPTH(PENDING_DEPTH),
+      .JOB_DEPTH(JOB_DEPTH),
+      .SUMMARY_WIDTH(SUMMARY_WIDTH)
+  ) u_retire (
       .clk(clk),
       .rst_n(rst_n),
       .push_valid(pending_push),
-      .push_ready(pending_push_ready),
-      .push_data(pending_kind),
-      .pop_valid(pending_valid),
-      .pop_ready(pending_pop),
-      .pop_data(pending_head),
-      .count(pending_level)
-  );
-
-  wire                           summary_valid;
-  wire                           summary_read_error;
-  wire                           summary_label_overflow;
-  wire                           summary_capacity;
-  wire [        COUNT_WIDTH-1:0] summary_found;
-  wire [        COUNT_WIDTH-1:0] summary_written;
-  wire [        COUNT_WIDTH-1:0] summary_filtered;
-  wire [$clog2(JOB_DEPTH+1)-1:0] summary_level;
-
-  csw_fifo #(
-      .WIDTH(SUMMARY_WIDTH),
-      .DEPTH(JOB_DEPTH)
-  ) u_summary_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(marker_fire),
-      .push_ready(summary_push_ready),
-      .push_data({
+      .push_job_end(marker_fire),
+      .push_summary({
         in_read_error, in_label_overflow, capacity_reg, found_reg, written_reg, filtered_reg
       }),
-      .pop_valid(summary_valid),
-      .pop_ready(retire_now),
-      .pop_data({
-        summary_read_error,
-        summary_label_overflow,
-        summary_capacity,
-        summary_found,
-        summary_written,
-        summary_filtered
-      }),
-      .count(summary_level)
+      .push_ready(pending_push_ready),
+      .summary_ready(summary_push_ready),
+      .bresp(m_axi_bresp),
+      .bvalid(m_axi_bvalid),
+      .bready(m_axi_bready),
+      .retire_now(retire_now),
+      .retire_valid(retire_valid),
+      .retire_write_error(retire_write_error),
+      .retire_summary(retire_summary)
   );
 
-  // WRITE RESPONSES
-  reg  write_error_reg;
-  wire head_burst = pending_valid && (pending_head == PENDING_BURST);
-  wire b_fire = m_axi_bvalid && m_axi_bready;
-
-  assign m_axi_bready = head_burst && rst_n;
-  assign retire_now   = pending_valid && (pending_head == PENDING_JOB_END) && summary_valid;
-  assign pending_pop  = b_fire || retire_now;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_error_reg <= 1'b0;
-    end else if (retire_now) begin
-      write_error_reg <= 1'b0;
-    end else if (b_fire && (m_axi_bresp != RESPONSE_OKAY)) begin
-      write_error_reg <= 1'b1;
-    end
-  end
-
-  // RETIREMENT
-  reg                   retire_valid_reg;
-  reg                   retire_read_error_reg;
-  reg                   retire_write_error_reg;
-  reg                   retire_label_overflow_reg;
-  reg                   retire_capacity_reg;
-  reg [COUNT_WIDTH-1:0] retire_found_reg;
-  reg [COUNT_WIDTH-1:0] retire_written_reg;
-  reg [COUNT_WIDTH-1:0] retire_filtered_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      retire_valid_reg <= 1'b0;
-    end else begin
-      retire_valid_reg <= retire_now;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (retire_now) begin
-      retire_read_error_reg     <= summary_read_error;
-      retire_write_error_reg    <= write_error_reg;
-      retire_label_overflow_reg <= summary_label_overflow;
-      retire_capacity_reg       <= summary_capacity;
-      retire_found_reg          <= summary_found;
-      retire_written_reg        <= summary_written;
-      retire_filtered_reg       <= summary_filtered;
-    end
-  end
-
-  assign retire_valid          = retire_valid_reg && rst_n;
-  assign retire_read_error     = retire_read_error_reg;
-  assign retire_write_error    = retire_write_error_reg;
-  assign retire_label_overflow = retire_label_overflow_reg;
-  assign retire_capacity       = retire_capacity_reg;
-  assign retire_found          = retire_found_reg;
-  assign retire_written        = retire_written_reg;
-  assign retire_filtered       = retire_filtered_reg;
+  assign {retire_read_error, retire_label_overflow, retire_capacity, retire_found, retire_written,
+          retire_filtered} = retire_summary;
 
   // verilator lint_off UNUSEDSIGNAL
   wire unused_out = &{
@@ -531,8 +444,6 @@ module csw_ccl_out #(
     context_valid,
     context_level,
     record_level,
-    pending_level,
-    summary_level,
     context_push_ready
   };
   // verilator lint_on UNUSEDSIGNAL

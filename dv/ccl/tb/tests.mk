@@ -3,7 +3,7 @@ CCL_TB_FILES := dv/common/csw_bus_if.sv dv/common/csw_register_pkg.sv dv/ccl/mod
   dv/ccl/tb/tb_ccl.sv
 CCL_CHECKERS := $(sort $(wildcard dv/ccl/checkers/*_checker.sv)) \
   $(sort $(wildcard dv/ccl/checkers/*_bind.sv)) \
-  $(foreach unit,fifo skid fetch axil_slave desc_queue done_queue,\
+  $(foreach unit,fifo skid fetch axil_slave desc_queue done_queue write_retire,\
     dv/checkers/csw_$(unit)_checker.sv dv/checkers/csw_$(unit)_bind.sv)
 CCL_MACROS := dv/macros/fakeregfile_128x64.v dv/macros/fakeram7_2048x39.v
 CCL_SIM_FILES = -f rtl/ccl.f $(CCL_MACROS) $(CCL_CHECKERS) $(CCL_TB_FILES)

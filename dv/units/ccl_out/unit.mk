@@ -1,8 +1,9 @@
 CCL_OUT_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_skid.v \
-  rtl/csw_ccl_out.v \
+  rtl/common/csw_write_retire.v rtl/csw_ccl_out.v \
   dv/ccl/checkers/csw_ccl_out_checker.sv dv/ccl/checkers/csw_ccl_out_bind.sv \
   dv/checkers/csw_fifo_checker.sv dv/checkers/csw_fifo_bind.sv \
   dv/checkers/csw_skid_checker.sv dv/checkers/csw_skid_bind.sv \
+  dv/checkers/csw_write_retire_checker.sv dv/checkers/csw_write_retire_bind.sv \
   dv/units/ccl_out/tb_ccl_out.sv
 CCL_OUT_MODE_random := -GMODE=0 -GJOBS=150
 CCL_OUT_MODE_rate := -GMODE=1
