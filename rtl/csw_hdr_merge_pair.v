@@ -1,0 +1,111 @@
+// One exposure pair of the HDR merge: ghost test and blend of acc with the shorter exposure.
+`include "csw_hdr_defs.vh"
+
+module csw_hdr_merge_pair #(
+    parameter PAIR = 0,
+    parameter CARRY_WIDTH = 4
+) (
+    input wire clk,
+    input wire advance,
+
+    // PARAMETERS
+    input wire [ `CSW_HDR_BASE_WIDTH-1:0] base,    // set of the group entering the pair
+    input wire [`CSW_HDR_SHIFT_WIDTH-1:0] shift,
+    input wire                            active,  // group in the last stage of the pair
+    input wire                            policy,
+
+    // DATA
+    input  wire [`CSW_HDR_VALUE_WIDTH-1:0] in_acc,
+    input  wire [`CSW_HDR_VALUE_WIDTH-1:0] in_sample,
+    input  wire [`CSW_HDR_BLEND_WIDTH-1:0] in_alpha,
+    input  wire [         CARRY_WIDTH-1:0] in_carry,
+    output wire [`CSW_HDR_VALUE_WIDTH-1:0] out_acc,
+    output wire [         CARRY_WIDTH-1:0] out_carry
+);
+
+  localparam VALUE_WIDTH = `CSW_HDR_VALUE_WIDTH;
+  localparam ALPHA_WIDTH = `CSW_HDR_BLEND_WIDTH;
+  localparam FLAG_WIDTH = `CSW_HDR_FLAG_WIDTH;
+  localparam ROUND_SHIFT = `CSW_HDR_KNEE_SHIFT;
+  localparam DIFF_WIDTH = VALUE_WIDTH + 1;
+  localparam PRODUCT_WIDTH = DIFF_WIDTH + ALPHA_WIDTH + 1;
+  localparam GHOST_BIT = CARRY_WIDTH - FLAG_WIDTH + PAIR;
+  localparam [ROUND_SHIFT-1:0] HALF = 8'h80;
+
+  // DIFFERENCE AND THRESHOLD
+  wire [ DIFF_WIDTH-1:0] forward = {1'b0, in_sample} - {1'b0, in_acc};
+  wire [VALUE_WIDTH-1:0] backward = in_acc - in_sample;
+  wire [VALUE_WIDTH-1:0] scaled = in_sample >> shift;
+
+  reg  [ DIFF_WIDTH-1:0] diff_reg;
+  reg  [VALUE_WIDTH-1:0] distance_reg;
+  reg  [ DIFF_WIDTH-1:0] threshold_reg;
+  reg  [VALUE_WIDTH-1:0] diff_acc_reg;
+  reg  [VALUE_WIDTH-1:0] diff_sample_reg;
+  reg  [ALPHA_WIDTH-1:0] alpha_reg;
+  reg  [CARRY_WIDTH-1:0] diff_carry_reg;
+
+  always @(posedge clk) begin
+    if (advance) begin
+      diff_reg <= forward;
+      distance_reg <= forward[DIFF_WIDTH-1] ? backward : forward[VALUE_WIDTH-1:0];
+      threshold_reg <= {1'b0, base} + {1'b0, scaled};
+      diff_acc_reg <= in_acc;
+      diff_sample_reg <= in_sample;
+      alpha_reg <= in_alpha;
+      diff_carry_reg <= in_carry;
+    end
+  end
+
+  // GHOST TEST AND PRODUCT
+  wire alpha_inside = (alpha_reg != {ALPHA_WIDTH{1'b0}}) && !alpha_reg[ALPHA_WIDTH-1];
+  wire signed [PRODUCT_WIDTH-1:0] product = $signed(diff_reg) * $signed({1'b0, alpha_reg});
+
+  reg [PRODUCT_WIDTH-1:0] product_reg;
+  reg ghost_reg;
+  reg [VALUE_WIDTH-1:0] product_acc_reg;
+  reg [VALUE_WIDTH-1:0] product_sample_reg;
+  reg [CARRY_WIDTH-1:0] product_carry_reg;
+
+  always @(posedge clk) begin
+    if (advance) begin
+      product_reg <= product;
+      ghost_reg <= alpha_inside && ({1'b0, distance_reg} > threshold_reg);
+      product_acc_reg <= diff_acc_reg;
+      product_sample_reg <= diff_sample_reg;
+      product_carry_reg <= diff_carry_reg;
+    end
+  end
+
+  // ROUNDING
+  // acc + ((product + 128) >> 8) is taken as one add of acc * 256 + 128 and the product.
+  wire [PRODUCT_WIDTH-1:0] rounded = {
+    {(PRODUCT_WIDTH - VALUE_WIDTH - ROUND_SHIFT) {1'b0}}, product_acc_reg, HALF
+  } + product_reg;
+  wire ghost = active && ghost_reg;
+  wire keep = !active || (ghost_reg && !policy);
+
+  reg [VALUE_WIDTH-1:0] acc_reg;
+  reg [CARRY_WIDTH-1:0] carry_reg;
+
+  always @(posedge clk) begin
+    if (advance) begin
+      if (keep) begin
+        acc_reg <= product_acc_reg;
+      end else if (ghost_reg) begin
+        acc_reg <= product_sample_reg;
+      end else begin
+        acc_reg <= rounded[ROUND_SHIFT+:VALUE_WIDTH];
+      end
+      carry_reg <= product_carry_reg | ({{(CARRY_WIDTH - 1) {1'b0}}, ghost} << GHOST_BIT);
+    end
+  end
+
+  assign out_acc   = acc_reg;
+  assign out_carry = carry_reg;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_rounded = &{1'b0, rounded[ROUND_SHIFT-1:0], rounded[PRODUCT_WIDTH-1:ROUND_SHIFT+VALUE_WIDTH]};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
