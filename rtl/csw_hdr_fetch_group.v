@@ -1,0 +1,366 @@
+// Group side of the HDR fetch unit: reads landed slices out of the ring as pixel groups.
+`include "csw_defs.vh"
+`include "csw_hdr_defs.vh"
+
+module csw_hdr_fetch_group #(
+    parameter LANES = 8,
+    parameter AXI_DATA_WIDTH = 256,
+    parameter EXPOSURES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // JOB CONTEXT
+    input  wire                                job_valid,
+    input  wire                                job_issued,     // the issue side is past the job
+    input  wire                                job_bad,
+    input  wire [      `CSW_HDR_EXP_WIDTH-1:0] job_exposures,
+    input  wire [   `CSW_HDR_FORMAT_WIDTH-1:0] job_format,
+    input  wire                                job_temporal,
+    input  wire                                job_policy,
+    input  wire [`CSW_HDR_SET_INDEX_WIDTH-1:0] job_set,
+    input  wire [          `CSW_DIM_WIDTH-1:0] job_width,
+    input  wire [          `CSW_DIM_WIDTH-1:0] job_height,
+    output wire                                job_pop,
+
+    // RING
+    input  wire [                    $clog2(`CSW_HDR_RING_SLOTS)-1:0] head_slot,
+    input  wire [                            `CSW_HDR_RING_SLOTS-1:0] slot_landed,
+    input  wire [                            `CSW_HDR_RING_SLOTS-1:0] slot_failed,
+    output wire                                                       slot_free,
+    output wire [                                                2:0] free_count,
+    output wire [                            `CSW_HDR_RING_BANKS-1:0] bank_rd_en,
+    output wire [`CSW_HDR_RING_BANKS*$clog2(`CSW_HDR_RING_SLOTS)-1:0] bank_rd_addr,
+    input  wire [             `CSW_HDR_RING_BANKS*AXI_DATA_WIDTH-1:0] bank_rd_data,
+
+    // GROUPS
+    output wire                                          grp_valid,
+    input  wire                                          grp_ready,
+    output wire                                          grp_marker,
+    output wire                                          grp_read_error,
+    output wire [EXPOSURES*LANES*`CSW_HDR_RAW_WIDTH-1:0] grp_raw,
+    output wire [        LANES*`CSW_HDR_VALUE_WIDTH-1:0] grp_prev,
+    output wire [              `CSW_HDR_COORD_WIDTH-1:0] grp_row,
+    output wire [              `CSW_HDR_COORD_WIDTH-1:0] grp_column,
+    output wire                                          grp_first,
+    output wire                                          grp_last,
+    output wire [                `CSW_HDR_EXP_WIDTH-1:0] grp_exposures,
+    output wire                                          grp_temporal,
+    output wire                                          grp_policy,
+    output wire [          `CSW_HDR_SET_INDEX_WIDTH-1:0] grp_set
+);
+
+  localparam DIM_WIDTH = `CSW_DIM_WIDTH;
+  localparam EXP_WIDTH = `CSW_HDR_EXP_WIDTH;
+  localparam FORMAT_WIDTH = `CSW_HDR_FORMAT_WIDTH;
+  localparam SET_INDEX_WIDTH = `CSW_HDR_SET_INDEX_WIDTH;
+  localparam COORD_WIDTH = `CSW_HDR_COORD_WIDTH;
+  localparam RAW_WIDTH = `CSW_HDR_RAW_WIDTH;
+  localparam VALUE_WIDTH = `CSW_HDR_VALUE_WIDTH;
+  localparam WORD_WIDTH = `CSW_HDR_WORD_WIDTH;
+  localparam SLICE_PIXELS = `CSW_HDR_SLICE_PIXELS;
+  localparam SLICE_WIDTH = `CSW_HDR_COORD_WIDTH - $clog2(SLICE_PIXELS);
+  localparam SLOTS = `CSW_HDR_RING_SLOTS;
+  localparam BANKS = `CSW_HDR_RING_BANKS;
+  localparam SLOT_WIDTH = $clog2(SLOTS);
+  localparam BANK_WIDTH = $clog2(BANKS);
+  localparam GROUP_WIDTH = 4;
+  localparam RAW_BITS = EXPOSURES * LANES * RAW_WIDTH;
+  localparam PREV_BITS = LANES * VALUE_WIDTH;
+  localparam HALF_BITS = AXI_DATA_WIDTH / 2;
+  localparam ITEM_WIDTH = RAW_BITS + PREV_BITS + 2 * COORD_WIDTH + EXP_WIDTH + SET_INDEX_WIDTH + 6;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
+
+  localparam STATE_IDLE = 2'd0;
+  localparam STATE_RUN = 2'd1;
+  localparam STATE_MARKER = 2'd2;
+
+  // JOB FIELDS
+  reg [1:0] state_reg;
+  reg error_reg;
+  reg [EXP_WIDTH-1:0] exposures_reg;
+  reg [FORMAT_WIDTH-1:0] format_reg;
+  reg temporal_reg;
+  reg policy_reg;
+  reg [SET_INDEX_WIDTH-1:0] set_reg;
+  reg [DIM_WIDTH-1:0] width_reg;
+
+  // SLICE WALK
+  reg [DIM_WIDTH-1:0] remaining_reg;
+  reg [DIM_WIDTH-1:0] rows_left_reg;
+  reg [COORD_WIDTH-1:0] row_reg;
+  reg [SLICE_WIDTH-1:0] slice_reg;
+  reg [GROUP_WIDTH-1:0] group_reg;
+
+  // SLICE SHAPE
+  wire full_slice = |remaining_reg[DIM_WIDTH-1:7];
+  wire row_end = !(|remaining_reg[DIM_WIDTH-1:8]) && (!remaining_reg[7] || !(|remaining_reg[6:0]));
+  wire [3:0] slice_units = full_slice ? 4'd8 : {1'b0, remaining_reg[6:4]};
+  wire [2:0] prev_bursts = temporal_reg ? ((slice_units > 4'd4) ? 3'd2 : 3'd1) : 3'd0;
+  wire [2:0] slice_bursts = exposures_reg + prev_bursts;
+  wire [GROUP_WIDTH:0] last_group = {slice_units, 1'b0} - 5'd1;
+  wire slice_last_group = ({1'b0, group_reg} == last_group);
+  wire prev_half = group_reg[3];
+
+  // SLICE STATUS
+  // Bursts land in slot order, so the slice has landed once its last slot has.
+  wire [SLOT_WIDTH-1:0] last_slot = head_slot + {{(SLOT_WIDTH - 3) {1'b0}}, slice_bursts} -
+      {{(SLOT_WIDTH - 1) {1'b0}}, 1'b1};
+  wire slice_landed = slot_landed[last_slot];
+
+  reg [5:0] window_failed;
+  integer stream;
+
+  always @(*) begin
+    for (stream = 0; stream < 6; stream = stream + 1) begin
+      window_failed[stream] = slot_failed[head_slot+stream[SLOT_WIDTH-1:0]];
+    end
+  end
+
+  wire [3:0] raw_mask = (exposures_reg == 3'd1) ? 4'b0001 : (exposures_reg == 3'd2) ? 4'b0011 :
+      (exposures_reg == 3'd3) ? 4'b0111 : 4'b1111;
+  wire [2:0] prev_stream = exposures_reg + {2'b00, prev_half};
+  wire raw_failed = |(window_failed[3:0] & raw_mask);
+  wire prev_failed = temporal_reg && window_failed[prev_stream];
+  wire group_failed = raw_failed || prev_failed;
+
+  // CREDITS
+  reg read1_valid_reg;
+  reg read2_valid_reg;
+  wire [OUT_COUNT_WIDTH-1:0] out_count;
+  wire [OUT_COUNT_WIDTH:0] credit_used = {1'b0, out_count} + {
+    {(OUT_COUNT_WIDTH - 1) {1'b0}}, read1_valid_reg
+  } + {{(OUT_COUNT_WIDTH - 1) {1'b0}}, read2_valid_reg};
+  wire credit = (credit_used < OUT_DEPTH[OUT_COUNT_WIDTH:0]);
+
+  // STEP
+  wire running = (state_reg == STATE_RUN) && slice_landed;
+  wire read_group = running && !error_reg && !group_failed && credit;
+  wire fail_group = running && !error_reg && group_failed;
+  wire drain_slice = running && error_reg;
+  wire slice_end = (read_group && slice_last_group) || drain_slice;
+  wire job_end = slice_end && row_end && (rows_left_reg == {DIM_WIDTH{1'b0}});
+  wire send_marker = (state_reg == STATE_MARKER) && job_issued && credit;
+  wire take = (state_reg == STATE_IDLE) && job_valid;
+
+  assign slot_free = slice_end;
+  assign free_count = slice_bursts;
+  assign job_pop = send_marker;
+
+  // JOB STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= STATE_IDLE;
+      error_reg <= 1'b0;
+    end else begin
+      case (state_reg)
+        STATE_IDLE: begin
+          if (take) begin
+            state_reg <= job_bad ? STATE_MARKER : STATE_RUN;
+            error_reg <= 1'b0;
+          end
+        end
+        STATE_RUN: begin
+          if (fail_group) begin
+            error_reg <= 1'b1;
+          end
+          if (job_end) begin
+            state_reg <= STATE_MARKER;
+          end
+        end
+        STATE_MARKER: begin
+          if (send_marker) begin
+            state_reg <= STATE_IDLE;
+          end
+        end
+        default: state_reg <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      exposures_reg <= job_exposures;
+      format_reg <= job_format;
+      temporal_reg <= job_temporal;
+      policy_reg <= job_policy;
+      set_reg <= job_set;
+      width_reg <= job_width;
+      remaining_reg <= job_width;
+      rows_left_reg <= job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
+      row_reg <= {COORD_WIDTH{1'b0}};
+      slice_reg <= {SLICE_WIDTH{1'b0}};
+      group_reg <= {GROUP_WIDTH{1'b0}};
+    end else if (slice_end) begin
+      group_reg <= {GROUP_WIDTH{1'b0}};
+      if (row_end) begin
+        remaining_reg <= width_reg;
+        rows_left_reg <= rows_left_reg - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
+        row_reg <= row_reg + {{(COORD_WIDTH - 1) {1'b0}}, 1'b1};
+        slice_reg <= {SLICE_WIDTH{1'b0}};
+      end else begin
+        remaining_reg <= remaining_reg - SLICE_PIXELS[DIM_WIDTH-1:0];
+        slice_reg <= slice_reg + {{(SLICE_WIDTH - 1) {1'b0}}, 1'b1};
+      end
+    end else if (read_group) begin
+      group_reg <= group_reg + {{(GROUP_WIDTH - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // BANK READS
+  // Bank b holds stream (b - head) mod 8 of the slice; raw streams give one beat every two
+  // groups and the previous-frame stream of the group's half one beat a group.
+  genvar bank;
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_read
+      wire [BANK_WIDTH-1:0] bank_stream = bank[BANK_WIDTH-1:0] - head_slot[BANK_WIDTH-1:0];
+      wire [BANK_WIDTH:0] bank_sum = {1'b0, head_slot[BANK_WIDTH-1:0]} + {1'b0, bank_stream};
+      wire wrap = bank_sum[BANK_WIDTH];
+      wire [SLOT_WIDTH-BANK_WIDTH-1:0] bank_row = head_slot[SLOT_WIDTH-1:BANK_WIDTH] + {
+        {(SLOT_WIDTH - BANK_WIDTH - 1) {1'b0}}, wrap
+      };
+      wire raw_stream = (bank_stream < exposures_reg);
+      wire prev_read = temporal_reg && (bank_stream == prev_stream);
+      wire [2:0] beat = raw_stream ? group_reg[3:1] : group_reg[2:0];
+
+      assign bank_rd_en[bank] = read_group && (raw_stream || prev_read);
+      assign bank_rd_addr[bank*SLOT_WIDTH+:SLOT_WIDTH] = {bank_row, beat};
+    end
+  endgenerate
+
+  wire [COORD_WIDTH-1:0] column = {slice_reg, group_reg, 3'b000};
+
+  // READ PIPELINE
+  // Two stages follow the two-cycle RAM read with the group's fields.
+  localparam META_WIDTH = 2 * COORD_WIDTH + EXP_WIDTH + FORMAT_WIDTH + SET_INDEX_WIDTH +
+      BANK_WIDTH + 8;
+  wire [META_WIDTH-1:0] read_meta = {
+    send_marker,
+    send_marker && error_reg,
+    head_slot[BANK_WIDTH-1:0],
+    group_reg[0],
+    prev_half,
+    exposures_reg,
+    format_reg,
+    temporal_reg,
+    policy_reg,
+    set_reg,
+    send_marker ? {COORD_WIDTH{1'b0}} : row_reg,
+    send_marker ? {COORD_WIDTH{1'b0}} : column,
+    !send_marker && (slice_reg == {SLICE_WIDTH{1'b0}}) && (group_reg == {GROUP_WIDTH{1'b0}}),
+    !send_marker && row_end && slice_last_group
+  };
+  reg [META_WIDTH-1:0] read1_meta_reg;
+  reg [META_WIDTH-1:0] read2_meta_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read1_valid_reg <= 1'b0;
+      read2_valid_reg <= 1'b0;
+    end else begin
+      read1_valid_reg <= read_group || send_marker;
+      read2_valid_reg <= read1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    read1_meta_reg <= read_meta;
+    read2_meta_reg <= read1_meta_reg;
+  end
+
+  wire                       item_marker;
+  wire                       item_read_error;
+  wire [     BANK_WIDTH-1:0] item_head;
+  wire                       item_raw_half;
+  wire                       item_prev_half;
+  wire [      EXP_WIDTH-1:0] item_exposures;
+  wire [   FORMAT_WIDTH-1:0] item_format;
+  wire                       item_temporal;
+  wire                       item_policy;
+  wire [SET_INDEX_WIDTH-1:0] item_set;
+  wire [    COORD_WIDTH-1:0] item_row;
+  wire [    COORD_WIDTH-1:0] item_column;
+  wire                       item_first;
+  wire                       item_last;
+
+  assign {item_marker, item_read_error, item_head, item_raw_half, item_prev_half, item_exposures,
+          item_format, item_temporal, item_policy, item_set, item_row, item_column, item_first,
+          item_last} = read2_meta_reg;
+
+  // GROUP FORMAT
+  wire [RAW_WIDTH-1:0] format_mask = (item_format == `CSW_HDR_FORMAT_10) ? 16'h03ff :
+      (item_format == `CSW_HDR_FORMAT_12) ? 16'h0fff :
+      (item_format == `CSW_HDR_FORMAT_14) ? 16'h3fff : 16'hffff;
+  wire [BANK_WIDTH-1:0] prev_bank = item_head + item_exposures[BANK_WIDTH-1:0] +
+      {{(BANK_WIDTH - 1) {1'b0}}, item_prev_half};
+  // Flag bits of the previous words are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AXI_DATA_WIDTH-1:0] prev_beat = bank_rd_data[prev_bank*AXI_DATA_WIDTH+:AXI_DATA_WIDTH];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire prev_used = item_temporal && !item_marker;
+
+  wire [RAW_BITS-1:0] item_raw;
+  wire [PREV_BITS-1:0] item_prev;
+
+  genvar exposure;
+  genvar lane;
+  generate
+    for (exposure = 0; exposure < EXPOSURES; exposure = exposure + 1) begin : g_exposure
+      wire [BANK_WIDTH-1:0] raw_bank = item_head + exposure[BANK_WIDTH-1:0];
+      wire [AXI_DATA_WIDTH-1:0] raw_beat = bank_rd_data[raw_bank*AXI_DATA_WIDTH+:AXI_DATA_WIDTH];
+      wire [HALF_BITS-1:0] raw_half = item_raw_half ? raw_beat[HALF_BITS+:HALF_BITS] :
+          raw_beat[0+:HALF_BITS];
+      wire raw_used = !item_marker && (exposure < item_exposures);
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+        assign item_raw[(exposure*LANES+lane)*RAW_WIDTH+:RAW_WIDTH] =
+            raw_used ? (raw_half[lane*RAW_WIDTH+:RAW_WIDTH] & format_mask) : {RAW_WIDTH{1'b0}};
+      end
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_prev
+      assign item_prev[lane*VALUE_WIDTH+:VALUE_WIDTH] =
+          prev_used ? prev_beat[lane*WORD_WIDTH+:VALUE_WIDTH] : {VALUE_WIDTH{1'b0}};
+    end
+  endgenerate
+
+  // OUTPUT BUFFER
+  // Credits cover the two reads in flight, so the buffer always has room for what arrives.
+  wire [ITEM_WIDTH-1:0] out_item;
+  wire                  out_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  out_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  csw_fifo #(
+      .WIDTH(ITEM_WIDTH),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(read2_valid_reg),
+      .push_ready(out_room),
+      .push_data({
+        item_marker,
+        item_read_error,
+        item_raw,
+        item_prev,
+        item_row,
+        item_column,
+        item_first,
+        item_last,
+        item_exposures,
+        item_temporal,
+        item_policy,
+        item_set
+      }),
+      .pop_valid(out_valid),
+      .pop_ready(grp_ready && rst_n),
+      .pop_data(out_item),
+      .count(out_count)
+  );
+
+  assign grp_valid = out_valid && rst_n;
+  assign {grp_marker, grp_read_error, grp_raw, grp_prev, grp_row, grp_column, grp_first, grp_last,
+          grp_exposures, grp_temporal, grp_policy, grp_set} = out_item;
+
+endmodule

@@ -1,0 +1,212 @@
+// Read issue of the HDR fetch unit: slices, pacing and the read address channel.
+`include "csw_defs.vh"
+`include "csw_hdr_defs.vh"
+
+module csw_hdr_fetch_issue #(
+    parameter EXPOSURES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // JOB CONTEXT
+    input  wire                                     job_valid,
+    input  wire                                     job_bad,
+    input  wire [           `CSW_HDR_EXP_WIDTH-1:0] job_exposures,
+    input  wire                                     job_temporal,
+    input  wire [               `CSW_DIM_WIDTH-1:0] job_width,
+    input  wire [               `CSW_DIM_WIDTH-1:0] job_height,
+    input  wire [EXPOSURES*(`CSW_ADDR_WIDTH-8)-1:0] job_exp_block,         // bases in 256 B
+    input  wire [          `CSW_STRIDE_WIDTH-8-1:0] job_raw_stride_block,
+    input  wire [            `CSW_ADDR_WIDTH-8-1:0] job_prev_block,
+    input  wire [          `CSW_STRIDE_WIDTH-8-1:0] job_out_stride_block,
+    output wire                                     job_done,
+
+    // RING
+    input  wire [$clog2(`CSW_HDR_RING_SLOTS+1)-1:0] slots_free,
+    output wire                                     slot_alloc,
+    output wire                                     slice_start,
+
+    // READ ADDRESS
+    output wire [               `CSW_ADDR_WIDTH-1:0] ar_addr,
+    output wire [                               7:0] ar_len,
+    output wire                                      ar_valid,
+    input  wire                                      ar_ready,
+    input  wire                                      burst_done,
+    output wire [$clog2(`CSW_MAX_READ_BURSTS+1)-1:0] outstanding
+);
+
+  localparam DIM_WIDTH = `CSW_DIM_WIDTH;
+  localparam EXP_WIDTH = `CSW_HDR_EXP_WIDTH;
+  localparam BLOCK_WIDTH = `CSW_ADDR_WIDTH - 8;
+  localparam STRIDE_BLOCK_WIDTH = `CSW_STRIDE_WIDTH - 8;
+  localparam SLICE_PIXELS = `CSW_HDR_SLICE_PIXELS;
+  localparam SLICE_WIDTH = `CSW_HDR_COORD_WIDTH - $clog2(SLICE_PIXELS);
+  localparam FREE_WIDTH = $clog2(`CSW_HDR_RING_SLOTS + 1);
+  localparam MAX_BURSTS = `CSW_MAX_READ_BURSTS;
+  localparam OUTSTANDING_WIDTH = $clog2(MAX_BURSTS + 1);
+  localparam GAP_WIDTH = 5;
+  localparam [GAP_WIDTH-1:0] GAP_MAX = 5'd16;
+
+  // JOB FIELDS
+  reg busy_reg;
+  reg [EXP_WIDTH-1:0] exposures_reg;
+  reg temporal_reg;
+  reg [DIM_WIDTH-1:0] width_reg;
+  reg [STRIDE_BLOCK_WIDTH-1:0] raw_stride_reg;
+  reg [STRIDE_BLOCK_WIDTH-1:0] out_stride_reg;
+  reg [BLOCK_WIDTH-1:0] raw_row_reg[0:EXPOSURES-1];
+  reg [BLOCK_WIDTH-1:0] prev_row_reg;
+
+  // SLICE WALK
+  reg [DIM_WIDTH-1:0] remaining_reg;  // pixels from the slice to the row end
+  reg [DIM_WIDTH-1:0] rows_left_reg;  // rows below the current one
+  reg [SLICE_WIDTH-1:0] slice_reg;
+  reg [2:0] burst_reg;
+
+  // READ ADDRESS REGISTER
+  reg ar_valid_reg;
+  reg ar_first_reg;
+  reg [BLOCK_WIDTH-1:0] ar_block_reg;
+  reg [2:0] ar_len_reg;
+  reg [GAP_WIDTH-1:0] gap_reg;
+  reg [OUTSTANDING_WIDTH-1:0] outstanding_reg;
+
+  // SLICE SHAPE
+  wire full_slice = |remaining_reg[DIM_WIDTH-1:7];
+  wire row_end = !(|remaining_reg[DIM_WIDTH-1:8]) && (!remaining_reg[7] || !(|remaining_reg[6:0]));
+  wire [3:0] slice_units = full_slice ? 4'd8 : {1'b0, remaining_reg[6:4]};
+  wire two_halves = (slice_units > 4'd4);
+  wire [2:0] prev_bursts = temporal_reg ? (two_halves ? 3'd2 : 3'd1) : 3'd0;
+  wire [2:0] slice_bursts = exposures_reg + prev_bursts;
+  wire [GAP_WIDTH-1:0] pace_cycles = {slice_units, 1'b0};
+  wire last_burst = (burst_reg == slice_bursts - 3'd1);
+
+  // START CONDITIONS
+  // The ring is reserved for the whole slice at its first burst; the burst limit is
+  // checked burst by burst, so it never idles a read slot that a later burst could use.
+  wire room = (slots_free >= {{(FREE_WIDTH - 3) {1'b0}}, slice_bursts});
+  wire below_limit = (outstanding_reg < MAX_BURSTS[OUTSTANDING_WIDTH-1:0]);
+  // The gap counts from the first burst's handshake and the address register adds one
+  // cycle, so a load at gap n/8 - 1 hands over no sooner than n/8 cycles after it.
+  wire paced = ({1'b0, gap_reg} + 6'd1 >= {1'b0, pace_cycles});
+  wire ar_free = !ar_valid_reg || ar_ready;
+  wire first = (burst_reg == 3'd0);
+  wire load = busy_reg && ar_free && below_limit && (!first || (room && paced));
+
+  // BURST ADDRESS
+  wire raw_burst = (burst_reg < exposures_reg);
+  wire half = (burst_reg != exposures_reg);
+  wire [BLOCK_WIDTH-1:0] raw_block = raw_row_reg[burst_reg[1:0]] + {
+    {(BLOCK_WIDTH - SLICE_WIDTH) {1'b0}}, slice_reg
+  };
+  wire [BLOCK_WIDTH-1:0] prev_block = prev_row_reg + {
+    {(BLOCK_WIDTH - SLICE_WIDTH - 1) {1'b0}}, slice_reg, half
+  };
+  // Lengths in beats less one, 3 bits wide, so a count of 8 wraps to 7.
+  wire [2:0] raw_len = slice_units[2:0] - 3'd1;
+  wire [2:0] prev_len = (!half && two_halves) ? 3'd7 : {slice_units[1:0], 1'b0} - 3'd1;
+
+  wire take = !busy_reg && job_valid;
+  wire job_end = load && last_burst && row_end && (rows_left_reg == {DIM_WIDTH{1'b0}});
+
+  assign job_done = (take && job_bad) || job_end;
+  assign slot_alloc = load;
+  assign slice_start = load && first;
+  assign ar_addr = {ar_block_reg, 8'h00};
+  assign ar_len = {5'd0, ar_len_reg};
+  assign ar_valid = ar_valid_reg;
+  assign outstanding = outstanding_reg;
+
+  // JOB AND SLICE WALK
+  integer exposure;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg  <= 1'b0;
+      burst_reg <= 3'd0;
+    end else if (take) begin
+      busy_reg  <= !job_bad;
+      burst_reg <= 3'd0;
+    end else if (load) begin
+      burst_reg <= last_burst ? 3'd0 : burst_reg + 3'd1;
+      if (job_end) begin
+        busy_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take) begin
+      exposures_reg <= job_exposures;
+      temporal_reg <= job_temporal;
+      width_reg <= job_width;
+      raw_stride_reg <= job_raw_stride_block;
+      out_stride_reg <= job_out_stride_block;
+      for (exposure = 0; exposure < EXPOSURES; exposure = exposure + 1) begin
+        raw_row_reg[exposure] <= job_exp_block[exposure*BLOCK_WIDTH+:BLOCK_WIDTH];
+      end
+      prev_row_reg <= job_prev_block;
+      remaining_reg <= job_width;
+      rows_left_reg <= job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
+      slice_reg <= {SLICE_WIDTH{1'b0}};
+    end else if (load && last_burst) begin
+      if (row_end) begin
+        for (exposure = 0; exposure < EXPOSURES; exposure = exposure + 1) begin
+          raw_row_reg[exposure] <= raw_row_reg[exposure] +
+              {{(BLOCK_WIDTH - STRIDE_BLOCK_WIDTH) {1'b0}}, raw_stride_reg};
+        end
+        prev_row_reg <= prev_row_reg + {{(BLOCK_WIDTH - STRIDE_BLOCK_WIDTH) {1'b0}}, out_stride_reg};
+        remaining_reg <= width_reg;
+        rows_left_reg <= rows_left_reg - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
+        slice_reg <= {SLICE_WIDTH{1'b0}};
+      end else begin
+        remaining_reg <= remaining_reg - SLICE_PIXELS[DIM_WIDTH-1:0];
+        slice_reg <= slice_reg + {{(SLICE_WIDTH - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // READ ADDRESS CHANNEL
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_valid_reg <= 1'b0;
+      ar_first_reg <= 1'b0;
+    end else if (ar_free) begin
+      ar_valid_reg <= load;
+      ar_first_reg <= load && first;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      ar_block_reg <= raw_burst ? raw_block : prev_block;
+      ar_len_reg   <= raw_burst ? raw_len : prev_len;
+    end
+  end
+
+  // PACING
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_reg <= GAP_MAX;
+    end else if (ar_valid_reg && ar_first_reg) begin
+      gap_reg <= ar_ready ? 5'd1 : 5'd0;
+    end else if (load && first) begin
+      gap_reg <= 5'd0;
+    end else if (gap_reg != GAP_MAX) begin
+      gap_reg <= gap_reg + 5'd1;
+    end
+  end
+
+  // OUTSTANDING BURSTS
+  // Counted from the load into the address register, so the count never trails the bus.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding_reg <= {OUTSTANDING_WIDTH{1'b0}};
+    end else if (load && !burst_done) begin
+      outstanding_reg <= outstanding_reg + {{(OUTSTANDING_WIDTH - 1) {1'b0}}, 1'b1};
+    end else if (burst_done && !load) begin
+      outstanding_reg <= outstanding_reg - {{(OUTSTANDING_WIDTH - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+endmodule
