@@ -7,6 +7,9 @@ rtl/common/csw_byte_merge.v
 rtl/common/csw_desc_queue.v
 rtl/common/csw_done_queue.v
 rtl/csw_hdr_regs.v
+rtl/csw_hdr_fetch_issue.v
+rtl/csw_hdr_fetch_ring.v
+rtl/csw_hdr_fetch_group.v
 rtl/csw_hdr_fetch.v
 rtl/csw_hdr_merge.v
 rtl/csw_hdr_tnr.v
