@@ -198,6 +198,7 @@ package csw_axi_memory_pkg;
     int reads_outstanding = 0;
     int writes_outstanding = 0;
     int peak_reads = 0;
+    longint outstanding_sum = 0;  // read bursts outstanding, summed over cycles
 
     function new(virtual csw_axi_if vif, csw_sparse_memory memory = null);
       this.vif = vif;
@@ -372,6 +373,7 @@ package csw_axi_memory_pkg;
 
         @(posedge vif.clk);
         cycle++;
+        outstanding_sum += reads_outstanding;
 
         if (reset_now) begin
           drop_all();

@@ -291,6 +291,7 @@ package csw_hdr_tb_pkg;
     csw_hdr_job read_owner[$];
     csw_hdr_job write_owner[int];
     int records_checked = 0;
+    longint words_checked = 0;
 
     function new(csw_hdr_coverage coverage, csw_axi_memory axi);
       this.coverage = coverage;
@@ -481,6 +482,7 @@ package csw_hdr_tb_pkg;
         end
         job.written[index] = 1;
         job.words_written++;
+        words_checked++;
         if (word != job.result.word[index]) begin
           job.mismatches++;
           if (job.mismatches <= 8) begin
@@ -1572,15 +1574,20 @@ package csw_hdr_tb_pkg;
     task measure_job(csw_hdr_desc d, output real rate, output longint tail);
       csw_hdr_job job;
       longint cycles;
+      longint outstanding_start;
+      longint started;
       wait_idle(2000000);
+      outstanding_start = axi.outstanding_sum;
+      started = cycle();
       submit(d);
       job = scoreboard.jobs[$];
       wait_idle(4000000);
       cycles = job.completion_cycle - job.first_read_cycle;
       rate = real'(d.width * d.height) / real'(cycles);
       tail = job.completion_cycle - job.last_read_cycle;
-      $display("CSW_INFO %s: first read %0d, last read beat %0d, record %0d", job.describe(),
-               job.first_read_cycle, job.last_read_cycle, job.completion_cycle);
+      $display("CSW_INFO %s: first read %0d, last read beat %0d, record %0d, %0.1f reads outstanding on average",
+               job.describe(), job.first_read_cycle, job.last_read_cycle, job.completion_cycle,
+               real'(axi.outstanding_sum - outstanding_start) / real'(cycle() - started));
     endtask
 
     function csw_hdr_params measure_params();
