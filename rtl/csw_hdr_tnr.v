@@ -53,8 +53,10 @@ module csw_hdr_tnr #(
   localparam [Q_WIDTH-1:0] Q_MAX = {Q_WIDTH{1'b1}};
 
   // The pipeline never stalls. A step that will emit takes a FIFO entry at
-  // issue, and 16 entries cover the 11 cycles from issue to the first pop.
-  localparam FIFO_DEPTH = 16;
+  // issue and frees it when its result leaves, 11 cycles later at full rate,
+  // so 12 entries keep one group a cycle. The FIFO stays in flops under the
+  // 4,096-bit limit of the macro mapping.
+  localparam FIFO_DEPTH = 12;
   localparam FIFO_COUNT_WIDTH = $clog2(FIFO_DEPTH + 1);
   localparam RESULT_WIDTH = 3 + 2 * COORD_WIDTH + LANES * WORD_WIDTH;
 
@@ -95,7 +97,7 @@ module csw_hdr_tnr #(
   wire [GROUP_WIDTH-1:0] mrg_group = mrg_column[LANE_WIDTH+:GROUP_WIDTH];
   wire mrg_top_row = (mrg_row == {COORD_WIDTH{1'b0}});
 
-  wire step_group_in = accept_group;
+  wire step_incoming = accept_group;
   wire step_drain = issue_drain || (accept_marker && drain_needed);
   wire step_marker = issue_marker || (accept_marker && !drain_needed);
   wire step_valid = accept || issue_spare || issue_drain || issue_marker;
@@ -117,7 +119,7 @@ module csw_hdr_tnr #(
     step_parity = !last_row_reg[0];
     step_temporal = job_temporal_reg;
     step_set = job_set_reg;
-    if (step_group_in) begin
+    if (step_incoming) begin
       step_emit = !mrg_top_row && (mrg_group != {GROUP_WIDTH{1'b0}});
       step_group = mrg_group;
       step_out_group = mrg_group - 1'b1;
@@ -229,8 +231,8 @@ module csw_hdr_tnr #(
   end
 
   always @(posedge clk) begin
-    diff_read_reg <= step_group_in || step_drain;
-    diff_write_reg <= step_group_in;
+    diff_read_reg <= step_incoming || step_drain;
+    diff_write_reg <= step_incoming;
     diff_write_both_reg <= mrg_top_row;
     diff_parity_reg <= step_parity;
     diff_group_reg <= step_group;

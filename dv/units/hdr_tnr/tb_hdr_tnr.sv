@@ -3,7 +3,8 @@
 
 module tb;
   parameter int MAX_WIDTH = 256;
-  parameter int MODE = 0;  // 0 borders, 1 job changes, 2 read errors, 3 random, 4 rate, 5 full size
+  parameter int MODE = 0;  // 0 borders, 1 job changes, 2 read errors, 3 random, 4 rate, 5 full size,
+                           // 6 reset under traffic
   parameter int JOBS = 40;
   parameter int WATCHDOG_CYCLES = 2000000;
 
@@ -117,6 +118,7 @@ module tb;
   int valid_percent = 80;
   int ready_percent = 70;
   int group_index = 0;
+  bit reset_active = 1'b0;
 
   // Rate probes
   longint first_accept = -1;
@@ -363,25 +365,34 @@ module tb;
   end
 
   int port_index = -1;  // index of the item on the port
+
+  task automatic present(input int index);
+    group_t g = groups[index];
+    mrg_valid = 1'b1;
+    port_index = index;
+    mrg_marker = g.marker;
+    mrg_read_error = g.read_error;
+    mrg_value = g.value;
+    mrg_flags = g.flags;
+    mrg_prev = g.prev;
+    mrg_row = 12'(g.row);
+    mrg_column = 12'(g.column);
+    mrg_first = g.first;
+    mrg_last = g.last;
+    mrg_temporal = g.temporal;
+    mrg_set = 2'(g.set);
+  endtask
   task automatic drive_groups();
     forever begin
       @(negedge clk);
+      if (reset_active) begin
+        mrg_valid = 1'b0;
+        port_index = -1;
+        continue;
+      end
       if (mrg_valid && port_index == group_index) continue;
       if (group_index < groups.size() && ($urandom % 100) < valid_percent) begin
-        group_t g = groups[group_index];
-        mrg_valid = 1'b1;
-        port_index = group_index;
-        mrg_marker = g.marker;
-        mrg_read_error = g.read_error;
-        mrg_value = g.value;
-        mrg_flags = g.flags;
-        mrg_prev = g.prev;
-        mrg_row = 12'(g.row);
-        mrg_column = 12'(g.column);
-        mrg_first = g.first;
-        mrg_last = g.last;
-        mrg_temporal = g.temporal;
-        mrg_set = 2'(g.set);
+        present(group_index);
       end else begin
         mrg_valid = 1'b0;
         port_index = -1;
@@ -583,6 +594,38 @@ module tb;
         rate_job(1024, 16);
         rate_job(MAX_WIDTH, 8);
         rate_job(16, 64);
+      end
+      6: begin
+        // Reset for 1 to 5 cycles in mid-traffic, then a group offered in the
+        // first cycle after it
+        for (int round = 0; round < 6; round++) begin
+          for (int j = 0; j < JOBS / 6; j++) begin
+            automatic job_t job = random_job(6);
+            if ($urandom % 5 == 0) cut_job(job, $urandom % ((job.width / LANES) * job.height + 1));
+            add_job(job);
+          end
+          valid_percent = 50 + $urandom % 51;
+          ready_percent = 20 + $urandom % 81;
+          repeat (20 + $urandom % 800) @(posedge clk);
+          @(negedge clk);
+          reset_active = 1'b1;
+          rst_n = 1'b0;
+          mrg_valid = 1'b0;
+          repeat (1 + $urandom % 5) @(negedge clk);
+          groups.delete();
+          expected.delete();
+          group_index = 0;
+          markers_seen = 0;
+          markers_expected = 0;
+          add_job(random_job(4));
+          rst_n = 1'b1;
+          reset_active = 1'b0;
+          present(0);
+          @(posedge clk);
+          if (!mrg_ready) fail("group not taken in the first cycle after reset");
+        end
+        add_job(random_job(6));
+        wait_done();
       end
       default: begin
         add_job(make_job(MAX_WIDTH, 3, 1'b1, 1));

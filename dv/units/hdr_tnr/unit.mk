@@ -11,14 +11,16 @@ HDR_TNR_ARGS_errors := -GMODE=2 -GMAX_WIDTH=256 -GJOBS=48
 HDR_TNR_ARGS_random := -GMODE=3 -GMAX_WIDTH=256 -GJOBS=80
 HDR_TNR_ARGS_rate := -GMODE=4 -GMAX_WIDTH=4096
 HDR_TNR_ARGS_full := -GMODE=5 -GMAX_WIDTH=4096 -GJOBS=6
+HDR_TNR_ARGS_reset := -GMODE=6 -GMAX_WIDTH=256 -GJOBS=60
 HDR_TNR_SEED_borders := 61
 HDR_TNR_SEED_jobs := 62
 HDR_TNR_SEED_errors := 63
 HDR_TNR_SEED_random := 64
 HDR_TNR_SEED_rate := 65
 HDR_TNR_SEED_full := 66
+HDR_TNR_SEED_reset := 67
 
-HDR_TNR_TESTS := $(addprefix hdr-tnr-,borders jobs errors random rate full)
+HDR_TNR_TESTS := $(addprefix hdr-tnr-,borders jobs errors random rate full reset)
 TESTS += $(HDR_TNR_TESTS)
 
 $(addprefix test-,$(HDR_TNR_TESTS)): test-hdr-tnr-%:
