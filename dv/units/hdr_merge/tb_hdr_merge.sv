@@ -155,6 +155,8 @@ module tb;
   int hit_gain_zero;
   int hit_gain_max;
   int hit_exposures[5];
+  int hit_set_change;  // consecutive groups taken on different sets
+  int last_set = -1;
 
   task automatic fail(input string message);
     errors++;
@@ -463,6 +465,8 @@ module tb;
       if (first_input < 0) first_input = cycle;
       last_input = cycle;
       in_flight[grp_set]++;
+      if (!grp_marker && last_set >= 0 && last_set != grp_set) hit_set_change++;
+      if (!grp_marker) last_set = grp_set;
       expected.push_back(groups[next_group]);
       next_group++;
     end
@@ -607,6 +611,7 @@ module tb;
     require("shift_24_up", hit_wide_shift, 20);
     require("gain_zero_jobs", hit_gain_zero, 2);
     require("gain_max_jobs", hit_gain_max, 2);
+    require("set_change", hit_set_change, 50);
     for (int e = 1; e <= 4; e++) require($sformatf("exposures_%0d_jobs", e), hit_exposures[e], 5);
   endtask
 
