@@ -6,6 +6,8 @@ rtl/common/csw_axil_slave.v
 rtl/common/csw_byte_merge.v
 rtl/common/csw_desc_queue.v
 rtl/common/csw_done_queue.v
+rtl/csw_hdr_regs_queue.v
+rtl/csw_hdr_regs_sets.v
 rtl/csw_hdr_regs.v
 rtl/csw_hdr_fetch_issue.v
 rtl/csw_hdr_fetch_ring.v
