@@ -244,6 +244,11 @@ zeroed, a spare step dropped, a drain after a read error, a deeper FIFO).
 The tests caught all but the last, which does not change behaviour. These
 runs are not part of ``make test``.
 
+Outside ``make test`` we also ran ``hdr-tnr-jobs``, ``hdr-tnr-errors`` and
+``hdr-tnr-random`` (the last with ``MAX_WIDTH`` 128) with seeds 101 to 124,
+and ``hdr-tnr-borders``, ``hdr-tnr-reset`` and ``hdr-tnr-full`` with seeds
+201 to 212, each from its own random start state. All 108 runs passed.
+
 The same testbench also built and passed ``hdr-tnr-borders`` in Verilator
 (``--binary --timing --assert``). No coverage was collected.
 
