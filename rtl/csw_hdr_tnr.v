@@ -52,22 +52,19 @@ module csw_hdr_tnr #(
   localparam DIFF_WIDTH = VALUE_WIDTH + 1;
   localparam [Q_WIDTH-1:0] Q_MAX = {Q_WIDTH{1'b1}};
 
-  // The pipeline never stalls. A step that will emit takes a FIFO entry at
-  // issue and frees it when its result leaves, 11 cycles later at full rate,
-  // so 12 entries keep one group a cycle. The FIFO stays in flops under the
-  // 4,096-bit limit of the macro mapping.
+  // The pipeline never stalls. A step that will emit reserves a FIFO entry at
+  // issue, and at full rate the entry comes back 11 cycles later. Twelve
+  // entries keep one group a cycle and stay under the 4,096 flop bits above
+  // which the RAM wrapper would use macros.
   localparam FIFO_DEPTH = 12;
   localparam FIFO_COUNT_WIDTH = $clog2(FIFO_DEPTH + 1);
   localparam RESULT_WIDTH = 3 + 2 * COORD_WIDTH + LANES * WORD_WIDTH;
 
-  // Fields that travel with a step to the output: emit, marker, read error,
-  // last of row, row and group of the centre
+  // Step fields carried to the output
   localparam SIDE_WIDTH = 4 + COORD_WIDTH + GROUP_WIDTH;
   localparam WINDOW_SIDE_WIDTH = SIDE_WIDTH + SET_INDEX_WIDTH + 1;
 
   // STEP ISSUE
-  // A step is an incoming group, the spare step at a row end, a drain step or
-  // a marker. Each step emits at most one result group.
   reg spare_pending_reg;
   reg [COORD_WIDTH-1:0] spare_row_reg;
   reg drain_active_reg;
@@ -217,7 +214,7 @@ module csw_hdr_tnr #(
     end
   end
 
-  // Lanes of a step packed as in the centre row buffer: acc, p, flags
+  // Centre row word
   reg [CENTRE_WIDTH-1:0] step_centre;
   integer lane_index;
   always @(*) begin
@@ -304,7 +301,7 @@ module csw_hdr_tnr #(
     q_shift_reg        <= diff_fields[`CSW_HDR_SET_DIFF_SHIFT+:SHIFT_WIDTH];
   end
 
-  // The magnitude has 24 bits, so its top bit is dropped after the select.
+  // Saturated q
   reg [LANES*Q_WIDTH-1:0] step_q;
   reg [DIFF_WIDTH-1:0] magnitude;
   reg [DIFF_WIDTH-1:0] scaled;

@@ -115,8 +115,8 @@ module csw_hdr_tnr_blend #(
       end
 
       // MOTION INDEX AND FACTOR
-      // Without temporal denoise a factor of 256 gives p + (acc - p), which is
-      // acc exactly, so both kinds of job share the blend.
+      // Without temporal denoise the factor is 256, which gives p + (acc - p)
+      // and thus acc exactly through the same lanes.
       wire [MOTION_WIDTH-1:0] motion_scaled = motion_reg >> motion_shift_reg;
       wire [KIDX_WIDTH-1:0] kidx = !motion_temporal_reg ? {KIDX_WIDTH{1'b0}} :
           (motion_scaled > {{(MOTION_WIDTH - KIDX_WIDTH) {1'b0}}, KIDX_MAX}) ? KIDX_MAX :
@@ -152,8 +152,8 @@ module csw_hdr_tnr_blend #(
       end
 
       // ROUNDED BLEND
-      // p * 256 + 128 is a concatenation, so the rounding and the add of p
-      // take one adder. The sum lies between p and acc scaled by 256.
+      // p * 256 + 128 is a concatenation, and one adder does the rounding and
+      // the add of p. The sum lies between p and acc scaled by 256.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PRODUCT_WIDTH-1:0] blend_sum = {{(PRODUCT_WIDTH - VALUE_WIDTH - 8) {1'b0}},
                                             product_prev_reg, 8'h80} + product_reg;

@@ -148,8 +148,8 @@ module csw_hdr_tnr_window #(
   endgenerate
 
   // WINDOW REGISTERS
-  // Every step shifts one group in, so the group emitted is the one before
-  // the newest, with the last column of the group before it on its left.
+  // Every step shifts one group in. The group emitted is the one before the
+  // newest, with the last column of the group before it on its left.
   reg [LANES*SUM_WIDTH-1:0] newest_sum_reg;
   reg [LANES*SUM_WIDTH-1:0] centre_sum_reg;
   reg [      SUM_WIDTH-1:0] left_sum_reg;
