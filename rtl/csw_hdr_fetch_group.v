@@ -109,11 +109,11 @@ module csw_hdr_fetch_group #(
       {{(SLOT_WIDTH - 1) {1'b0}}, 1'b1};
   wire slice_landed = slot_landed[last_slot];
 
-  reg [5:0] window_failed;
+  reg [7:0] window_failed;
   integer stream;
 
   always @(*) begin
-    for (stream = 0; stream < 6; stream = stream + 1) begin
+    for (stream = 0; stream < 8; stream = stream + 1) begin
       window_failed[stream] = slot_failed[head_slot+stream[SLOT_WIDTH-1:0]];
     end
   end

@@ -211,6 +211,10 @@ module tb_hdr_fetch;
   int     groups_taken = 0;
   longint busy_cycles = 0;
   int     read_error_markers = 0;
+  int     max_jobs = 0;
+  longint job_first_group    [int];
+  longint job_last_group     [int];
+  int     job_groups         [int];
 
   task automatic fail(string message);
     $display("CSW_ERROR %s (cycle %0d)", message, cycle);
@@ -568,6 +572,9 @@ module tb_hdr_fetch;
     if (rst_n && used > max_used) begin
       max_used = used;
     end
+    if (rst_n && int'(dut.job_count) > max_jobs) begin
+      max_jobs = int'(dut.job_count);
+    end
     if (rst_n && (expected_group.size() > 0 || to_push.size() > 0)) begin
       busy_cycles++;
     end
@@ -604,6 +611,14 @@ module tb_hdr_fetch;
         end else if (!group.marker && (grp_raw != group.raw || grp_prev != group.prev)) begin
           fail($sformatf("job %0d: pixels differ at row %0d column %0d", group.job, group.row,
                          group.column));
+        end
+        if (!group.marker) begin
+          if (!job_first_group.exists(group.job)) begin
+            job_first_group[group.job] = cycle;
+            job_groups[group.job] = 0;
+          end
+          job_last_group[group.job] = cycle;
+          job_groups[group.job]++;
         end
         if (group.marker) begin
           job_marker_cycle[group.job] = cycle;
@@ -663,7 +678,10 @@ module tb_hdr_fetch;
     foreach (job_marker_cycle[id]) begin
       if (job_first_ar.exists(id) && job_pixels[id] > 0) begin
         real rate = real'(job_pixels[id]) / real'(job_marker_cycle[id] - job_first_ar[id]);
-        $display("CSW_MEASURE job %0d pixels_per_cycle %0.2f", id, rate);
+        real group_rate = real'(job_groups[id]) /
+            real'(job_last_group[id] - job_first_group[id] + 1);
+        $display("CSW_MEASURE job %0d pixels_per_cycle %0.2f groups_per_cycle %0.3f", id, rate,
+                 group_rate);
       end
     end
   endtask
@@ -815,8 +833,8 @@ module tb_hdr_fetch;
     $display("CSW_MEASURE pace_checked %0d pace_slack_min %0d", pace_checked, pace_slack_min);
     $display("CSW_MEASURE landing_to_group_min %0d landing_to_group_max %0d", landing_latency_min,
              landing_latency_max);
-    $display("CSW_MEASURE max_slots_used %0d read_error_markers %0d", max_used,
-             read_error_markers);
+    $display("CSW_MEASURE max_slots_used %0d max_jobs %0d read_error_markers %0d", max_used,
+             max_jobs, read_error_markers);
     if (errors == 0) begin
       $display("CSW_TEST_RESULT PASS");
     end else begin
