@@ -236,10 +236,10 @@ def noise_ratio(ideal, frames):
 # CASE FILES
 def record(out, name, values):
     values = [int(v) for v in numpy.ravel(values)]
-    out.write(f"{name} {len(values)}")
-    for start in range(0, len(values), WIDTH):
-        out.write("\n" + " ".join(f"{v:x}" for v in values[start:start + WIDTH]))
-    out.write("\n")
+    lines = [" ".join(f"{v:x}" for v in values[start:start + WIDTH])
+             for start in range(0, len(values), WIDTH)]
+    separator = " " if len(lines) == 1 else "\n"
+    out.write(f"{name} {len(values)}{separator}" + "\n".join(lines) + "\n")
 
 
 def write_case(path, exposures, pixel_format, params, ideal, frames, moved):

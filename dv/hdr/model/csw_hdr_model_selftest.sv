@@ -441,6 +441,12 @@ module tb;
     expect_burst("width 208", bursts, 4, PREV_BASE + 512, 8);
     expect_burst("width 208", bursts, 5, PREV_BASE + 768, 2);
 
+    d = frame_desc(1, 1, 1, 0, 192, 1);
+    csw_hdr_model::read_bursts(d, bursts);
+    expect_int("width 192 bursts", bursts.size(), 5);
+    expect_burst("width 192", bursts, 3, EXP_BASE + 256, 4);
+    expect_burst("width 192", bursts, 4, PREV_BASE + 512, 8);
+
     d = frame_desc(4, 3, 0, 0, 4096, 2);
     csw_hdr_model::read_bursts(d, bursts);
     expect_int("width 4096, E 4 bursts", bursts.size(), 256);

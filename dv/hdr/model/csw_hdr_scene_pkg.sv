@@ -44,9 +44,9 @@ package csw_hdr_scene_pkg;
         first[name]  = values.size();
         length[name] = count;
         for (int k = 0; k < count; k++) begin
-          longint unsigned value;
-          if ($fscanf(file, "%h", value) != 1) begin
-            csw_log::error($sformatf("scene file %s ends inside record %s", path, name));
+          logic [63:0] value;
+          if ($fscanf(file, "%h", value) != 1 || $isunknown(value)) begin
+            csw_log::error($sformatf("scene file %s ends or breaks inside record %s", path, name));
             $fclose(file);
             return 0;
           end
@@ -153,7 +153,7 @@ package csw_hdr_scene_pkg;
       return length.exists("ideal");
     endfunction
 
-    // Ideal linear value in output LSBs
+    // Ideal linear value in output LSBs; the file holds it times 256
     function real ideal(int x, int y);
       return real'(value("ideal", y * width + x)) / 256.0;
     endfunction
