@@ -77,6 +77,7 @@ package csw_axi_memory_pkg;
     int beats;
     int index;  // order of acceptance on its channel, from 0
     longint cycle;  // clock edge of the address handshake
+    int idle_cycles;  // cycles before the request with no read request and room below max_reads
   } csw_axi_burst_t;
 
   // A scoreboard extends this and registers with add_observer. Every call
@@ -198,6 +199,7 @@ package csw_axi_memory_pkg;
     int reads_outstanding = 0;
     int writes_outstanding = 0;
     int peak_reads = 0;
+    int ar_idle = 0;
     longint outstanding_sum = 0;  // read bursts outstanding, summed over cycles
 
     function new(virtual csw_axi_if vif, csw_sparse_memory memory = null);
@@ -364,6 +366,7 @@ package csw_axi_memory_pkg;
           aw_request = aw_now;
           w_request = {vif.wlast, vif.wstrb, vif.wdata};
           if (vif.rvalid && !vif.rready) rready_stalls++;
+          if (!vif.arvalid && (max_reads == 0 || reads_outstanding < max_reads)) ar_idle++;
           if (aw_before_w && vif.wvalid && w_side_beat == 0 &&
               w_bursts_started + 1 > aw_handshakes + vif.awvalid) begin
             csw_log::error($sformatf("%s write data ahead of its burst address", name));
@@ -395,6 +398,8 @@ package csw_axi_memory_pkg;
           read.burst.beats = int'(ar_now[24:17]) + 1;
           read.burst.index = int'(read_bursts);
           read.burst.cycle = cycle;
+          read.burst.idle_cycles = ar_idle;
+          ar_idle = 0;
           read.ready_cycle = cycle + $urandom_range(read_latency_min, read_latency_max);
           read.fail_beat = take_failure(read_failures, read.burst.address);
           if (first_ar_cycle < 0) first_ar_cycle = cycle;
@@ -430,6 +435,7 @@ package csw_axi_memory_pkg;
           write.burst.beats = int'(aw_now[24:17]) + 1;
           write.burst.index = int'(write_bursts);
           write.burst.cycle = cycle;
+          write.burst.idle_cycles = 0;
           write.bytes = 1 << aw_now[16:14];
           write.fail = take_failure(write_failures, write.burst.address) >= 0;
           write_bursts++;

@@ -235,6 +235,15 @@ package csw_hdr_tb_pkg;
       overlap_mix_cross: cross overlapped_cp, mix_cp;
     endgroup
 
+    // A read request held back inside a job well past the slice pacing while the
+    // port had room. The ring is not visible at the ports, so a full ring is
+    // inferred from this, and the fetch checker does not cover it either.
+    covergroup ring_cg with function sample (bit stalled, bit temporal);
+      stalled_cp: coverpoint stalled;
+      temporal_cp: coverpoint temporal;
+      stalled_temporal_cross: cross stalled_cp, temporal_cp;
+    endgroup
+
     covergroup outstanding_cg with function sample (int reads);
       reads_cp: coverpoint reads {
         bins one = {1};
@@ -274,6 +283,7 @@ package csw_hdr_tb_pkg;
       slice_cg = new();
       boundary_cg = new();
       outstanding_cg = new();
+      ring_cg = new();
       event_cg = new();
       error_position_cg = new();
     endfunction
@@ -291,6 +301,7 @@ package csw_hdr_tb_pkg;
     csw_hdr_job read_owner[$];
     csw_hdr_job write_owner[int];
     int records_checked = 0;
+    int ring_stalls = 0;
     longint words_checked = 0;
 
     function new(csw_hdr_coverage coverage, csw_axi_memory axi);
@@ -364,7 +375,13 @@ package csw_hdr_tb_pkg;
         return;
       end
       job = jobs[read_job];
-      if (job.reads_issued == 0) first_read(job, burst.cycle);
+      if (job.reads_issued == 0) begin
+        first_read(job, burst.cycle);
+      end else begin
+        bit stalled = burst.idle_cycles > SLICE_PIXELS / LANES + 8;
+        coverage.ring_cg.sample(stalled, job.desc.temporal);
+        if (stalled) ring_stalls++;
+      end
       expected = job.reads[job.reads_issued];
       if (burst.address != expected.address || burst.beats != expected.beats) begin
         csw_log::error($sformatf("read burst %h len %0d, expected %h len %0d, burst %0d of %s",
@@ -1377,7 +1394,7 @@ package csw_hdr_tb_pkg;
           17: d.exp_base[0] += 4;
           // Fields that are not used leave the descriptor good
           18: begin
-            d.exposures = 1 + $urandom_range(0, 2);
+            if (d.exposures > 1) d.exposures--;
             d.exp_base[3] += 2;
             expect_bad = 0;
           end

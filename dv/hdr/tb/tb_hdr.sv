@@ -275,11 +275,11 @@ module tb_hdr;
       default: csw_log::error($sformatf("unknown test %s", test_name));
     endcase
     env.wait_idle(1000000);
-    $display("CSW_INFO %0d jobs, %0d records, %0d words checked, %0d cycles, %0d read and %0d write bursts, peak %0d reads outstanding, %0d rready stalls",
+    $display("CSW_INFO %0d jobs, %0d records, %0d words checked, %0d cycles, %0d read and %0d write bursts, peak %0d reads outstanding, %0d rready stalls, %0d read issue stalls",
              env.scoreboard.jobs.size(), env.scoreboard.records_checked,
              env.scoreboard.words_checked, cycles,
              env.axi.read_bursts, env.axi.write_bursts, env.axi.peak_reads,
-             env.axi.rready_stalls);
+             env.axi.rready_stalls, env.scoreboard.ring_stalls);
     if (csw_log::errors == 0) begin
       $display("CSW_TEST_RESULT PASS");
     end else begin
