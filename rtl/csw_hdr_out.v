@@ -1,4 +1,4 @@
-// HDR output writer: row bursts, pixel counts and in-order retirement.
+// Coswig-HDR output writer with in-order job retirement.
 `include "csw_defs.vh"
 `include "csw_hdr_defs.vh"
 
@@ -295,7 +295,6 @@ module csw_hdr_out #(
   );
 
   // ADDRESS CHANNEL
-  // A closed burst has every beat queued, so it waits only for its turn.
   wire                               address_valid;
   wire [             ADDR_WIDTH-1:0] address_head;
   wire [              LEN_WIDTH-1:0] address_len;
@@ -329,8 +328,8 @@ module csw_hdr_out #(
   assign m_axi_awvalid = address_valid && rst_n;
 
   // DATA CHANNEL
-  // A burst's length enters this queue at its address handshake, so no beat
-  // goes out ahead of its address.
+  // A burst's length enters this queue at its address handshake. No beat can
+  // then leave ahead of its address.
   wire                              length_valid;
   wire                              length_pop;
   wire [             LEN_WIDTH-1:0] length_head;

@@ -1,4 +1,3 @@
-// Order, response and retirement properties of csw_write_retire.
 module csw_write_retire_checker #(
     parameter PENDING_DEPTH = 32,
     parameter JOB_DEPTH = 8,

@@ -1,4 +1,3 @@
-// Assertions on the HDR output unit's handshakes, bursts, queues and retirement.
 module csw_hdr_out_checker #(
     parameter LANES = 8,
     parameter AXI_DATA_WIDTH = 256

@@ -502,13 +502,14 @@ module tb;
     rst_n = 1'b1;
     case (MODE)
       0: begin
-        // One row of one group pair, a full-width row, a cut prefix of one
-        // group, an empty job between good ones
+        // The narrowest frame, a full-width row, a prefix of one group, an
+        // empty job between good ones, short row ends, a prefix cut mid-burst
         add_job(16, 1, 2, 1'b0);
         add_job(4096, 1, 512, 1'b0);
         add_job(64, 3, 1, 1'b1);
         add_job(128, 2, 0, 1'b0);
         add_job(80, 2, 20, 1'b0);
+        add_job(160, 2, 25, 1'b1);
         for (int j = 0; j < JOBS; j++) add_random_job(10, 20);
         wait_done();
       end
