@@ -6,11 +6,8 @@ package csw_hdr_model_pkg;
   localparam int MAX_WIDTH = 4096;
   localparam int MAX_HEIGHT = 4096;
   localparam int EXPOSURES = 4;
-  localparam int PAIRS = 3;
   localparam int SLICE_PIXELS = 128;
   localparam int PREV_BURST_PIXELS = 64;
-  localparam int MOTION_SHIFT_ENTRIES = 24;
-  localparam int BLEND_ENTRIES = 16;
   localparam int ALPHA_ONE = 256;
   localparam int VALUE_MAX = 32'hFF_FFFF;
   localparam longint unsigned ADDRESS_MASK = 64'hFF_FFFF_FFFF;
@@ -21,13 +18,10 @@ package csw_hdr_model_pkg;
   localparam int DESC_RAW_STRIDE = 'h108;
   localparam int DESC_OUT_STRIDE = 'h10C;
   localparam int DESC_EXP_LO = 'h110;  // plus 8 * i
-  localparam int DESC_EXP_HI = 'h114;  // plus 8 * i
   localparam int DESC_PREV_LO = 'h130;
   localparam int DESC_PREV_HI = 'h134;
   localparam int DESC_OUT_LO = 'h138;
   localparam int DESC_OUT_HI = 'h13C;
-  localparam int SET_BASE = 'h400;
-  localparam int SET_STRIDE = 'h80;
 
   // Offsets inside a parameter set window
   localparam int SET_GAIN = 'h00;
@@ -121,7 +115,7 @@ package csw_hdr_model_pkg;
       end
     endfunction
 
-    // A 12-bit bracket at exposure ratios near 16, knees below saturation of each longer
+    // A 12-bit bracket at exposure ratios of 16, knees below saturation of each longer
     // exposure and a blend table that rises with the motion index.
     protected function void randomize_typical();
       int unsigned first_gain = pick_range(256, 1024);
