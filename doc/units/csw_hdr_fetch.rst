@@ -238,8 +238,8 @@ Test                       Contents
 ``hdr-fetch-mix``          every E from 1 to 4 with and without temporal denoise, random
                            widths up to 640 and heights up to 3
 ``hdr-fetch-widths``       every width mod 128 from 16 to 112, alone and after full
-                           slices, with and without temporal denoise, widths 16 and 48
-                           with it for E = 1 and 4, and widths 1,040 and 4,000
+                           slices, with and without temporal denoise, and widths 16,
+                           48, 1,040 and 4,000 with it for E = 1 and 4
 ``hdr-fetch-switch``       E = 1 without denoise and E = 4 with it back to back in both
                            orders, with bad jobs between
 ``hdr-fetch-bad``          bad descriptors between random good jobs, and two at the end

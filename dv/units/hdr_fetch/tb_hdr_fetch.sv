@@ -712,8 +712,10 @@ module tb_hdr_fetch;
         to_push.push_back(make_job(4, 1'b1, 16, 20));
         to_push.push_back(make_job(1, 1'b1, 48, 12));
         to_push.push_back(make_job(4, 1'b1, 48, 12));
-        to_push.push_back(make_job(2, 1'b1, 1040, 2));
-        to_push.push_back(make_job(3, 1'b1, 4000, 1));
+        for (int e = 1; e <= 4; e += 3) begin
+          to_push.push_back(make_job(e, 1'b1, 1040, 2));
+          to_push.push_back(make_job(e, 1'b1, 4000, 1));
+        end
       end
       TEST_SWITCH: begin
         for (int round = 0; round < JOBS / 4 + 1; round++) begin

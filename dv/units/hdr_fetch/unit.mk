@@ -26,8 +26,8 @@ TESTS += $(HDR_FETCH_TESTS)
 
 # Every state bit of the unit starts at a random value.
 hdr_fetch_seed = $(filter-out -G%,$(HDR_FETCH_$(1)))
-hdr_fetch_random_init = $(foreach unit,csw_hdr_fetch csw_hdr_fetch_issue csw_hdr_fetch_ring \
-  csw_hdr_fetch_group,$(call sim_random_init,$(1),$(unit)))
+hdr_fetch_random_init = $(foreach unit,csw_hdr_fetch csw_hdr_fetch_issue csw_hdr_fetch_ring csw_fifo \
+  csw_hdr_fetch_group csw_ram_1r1w fakeregfile_128x64,$(call sim_random_init,$(1),$(unit)))
 
 $(addprefix test-,$(HDR_FETCH_TESTS)): test-hdr-fetch-%:
 	@dv/scripts/run_sim.sh hdr-fetch-$* $(LOG_DIR) $(call hdr_fetch_seed,$*) tb_hdr_fetch \
