@@ -278,6 +278,14 @@ package csw_hdr_tb_pkg;
       position_temporal_cross: cross position_cp, temporal_cp;
     endgroup
 
+    // Information only: Verilator reports its coverage from its own database
+    function void report();
+      $display("CSW_INFO coverage job %0.1f slice %0.1f boundary %0.1f ring %0.1f outstanding %0.1f event %0.1f error position %0.1f",
+               job_cg.get_coverage(), slice_cg.get_coverage(), boundary_cg.get_coverage(),
+               ring_cg.get_coverage(), outstanding_cg.get_coverage(), event_cg.get_coverage(),
+               error_position_cg.get_coverage());
+    endfunction
+
     function new();
       job_cg = new();
       slice_cg = new();
@@ -719,8 +727,16 @@ package csw_hdr_tb_pkg;
         axi.read_latency_max = read_latency;
         axi.write_latency_min = 1;
         axi.write_latency_max = write_latency;
-        axi.set_ready($urandom_range(30, 80), $urandom_range(10, 40), $urandom_range(30, 80),
-                      $urandom_range(30, 80), $urandom_range(10, 50));
+        case ($urandom_range(0, 5))
+          // Write side starved, so the pipeline backs up into the landing ring
+          0: axi.set_ready(100, 0, $urandom_range(5, 15), $urandom_range(5, 15),
+                           $urandom_range(50, 90));
+          // Read data trickles in
+          1: axi.set_ready($urandom_range(10, 40), $urandom_range(60, 90), 100, 100, 0);
+          default: axi.set_ready($urandom_range(30, 80), $urandom_range(10, 40),
+                                 $urandom_range(30, 80), $urandom_range(30, 80),
+                                 $urandom_range(10, 50));
+        endcase
       end else begin
         axi.set_fixed_latency(read_latency, write_latency);
         axi.set_ready(100, 0, 100, 100, 0);
@@ -1284,6 +1300,8 @@ package csw_hdr_tb_pkg;
         if (i % 4 == 0) apply_channels();
         if (last != null && $urandom_range(0, 5) == 0) begin
           d = in_place_desc(last, $urandom_range(1, 4));
+        end else if ($urandom_range(0, 7) == 0) begin
+          d = random_desc(MAX_WIDTH, 2);
         end else begin
           d = random_desc(512, 10);
         end
@@ -1483,6 +1501,7 @@ package csw_hdr_tb_pkg;
       set_backpressure(1);
       for (int i = 0; i < 12; i++) begin
         csw_hdr_desc d = random_desc(320, 8);
+        if (i % 3 == 0) apply_channels();
         if (d.height < 2) d.height = 2;
         next_fail_position = (i % 3 == 2) ? FAIL_NONE : FAIL_RANDOM;
         submit(d);
@@ -1519,6 +1538,7 @@ package csw_hdr_tb_pkg;
       set_backpressure(1);
       for (int i = 0; i < 10; i++) begin
         csw_hdr_desc d = random_desc(256, 6);
+        if (i % 3 == 0) apply_channels();
         next_write_fail = (i % 3 == 1);
         submit(d);
       end
@@ -1552,7 +1572,7 @@ package csw_hdr_tb_pkg;
     endtask
 
     task test_widths();
-      int widths[4] = '{16, 48, 1040, 4000};
+      int widths[5] = '{16, 48, 1040, 4000, MAX_WIDTH};
       configure_all(1);
       set_backpressure(1);
       foreach (widths[i]) begin
@@ -1563,6 +1583,8 @@ package csw_hdr_tb_pkg;
         submit(new_desc((i % 2) ? 4 : 1, 1, 16 * $urandom_range(1, 40), $urandom_range(1, 6), 1,
                         2));
       end
+      submit(new_desc(4, 1, 16, 1, 1, 3));
+      submit(new_desc(1, 1, MAX_WIDTH, 1, 1, 3));
       wait_idle(3000000);
       check_quiet(0);
     endtask

@@ -280,6 +280,7 @@ module tb_hdr;
              env.scoreboard.words_checked, cycles,
              env.axi.read_bursts, env.axi.write_bursts, env.axi.peak_reads,
              env.axi.rready_stalls, env.scoreboard.ring_stalls);
+    env.coverage.report();
     if (csw_log::errors == 0) begin
       $display("CSW_TEST_RESULT PASS");
     end else begin
