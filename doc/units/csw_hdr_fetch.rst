@@ -253,12 +253,14 @@ Test                       Contents
                            read latency 120, no backpressure
 ``hdr-fetch-rate-253``     the same at a read latency of 253
 ``hdr-fetch-random``       120 random jobs with bad descriptors and read errors
+``hdr-fetch-fast``         the same mix at a read latency of 0 to 3 cycles with no AR or
+                           R stalls, so freed slots are refilled at once
 =========================  ==============================================================
 
 Results
 -------
 
-All ten tests pass. The rates below are from the first AR handshake of the
+All eleven tests pass. The rates below are from the first AR handshake of the
 job to its marker (``pixels``) and from its first to its last group
 (``groups``), measured by ``make test-hdr-fetch-rate`` and
 ``make test-hdr-fetch-rate-253``. They cover the fetch unit alone and are not
@@ -288,8 +290,8 @@ a worst slack of 753 ps in 31,323 cells and 32 macros. The worst path runs
 from the landing register's slot number to the landed and failed bits.
 
 Five more seeds of the random, error and reset tests (401 to 405) and of the
-mix, switch and bad tests (411 to 415) also passed, run by hand with the
-seed replaced in the make variable. The error test was also built and run
+mix, switch and bad tests (411 to 415), and six of the fast test (421 to
+426), also passed, run by hand with the seed replaced in the make variable. The error test was also built and run
 once under Verilator with ``--assert`` and passed.
 
 Not run: coverage, formal proofs and mutants of this unit, and the top-level

@@ -23,6 +23,7 @@ module tb_hdr_fetch;
   localparam int TEST_FULL = 6;
   localparam int TEST_RATE = 7;
   localparam int TEST_RANDOM = 8;
+  localparam int TEST_FAST = 9;
 
   // JOBS AND EXPECTED TRAFFIC
   class job_c;
@@ -676,7 +677,7 @@ module tb_hdr_fetch;
 
   task automatic report_rates();
     foreach (job_marker_cycle[id]) begin
-      if (job_first_ar.exists(id) && job_pixels[id] > 0) begin
+      if (job_first_ar.exists(id) && job_groups.exists(id) && job_pixels[id] > 0) begin
         real rate = real'(job_pixels[id]) / real'(job_marker_cycle[id] - job_first_ar[id]);
         real group_rate = real'(job_groups[id]) /
             real'(job_last_group[id] - job_first_group[id] + 1);
@@ -759,7 +760,14 @@ module tb_hdr_fetch;
           to_push.push_back(random_job(512, 4));
         end
       end
-      TEST_RANDOM: begin
+      TEST_RANDOM, TEST_FAST: begin
+        if (TEST == TEST_FAST) begin
+          latency_min = 0;
+          latency_max = 3;
+          arready_percent = 100;
+          rgap_percent = 0;
+          grp_ready_percent = 60;
+        end
         for (int k = 0; k < JOBS; k++) begin
           choice = urange(0, 11);
           if (choice == 0) begin
