@@ -191,14 +191,32 @@ module csw_hdr_regs_checker #(
           !(raise && !lower && count == LOCK_MAX) && !(lower && !raise && count == 0))
       else $error("csw_hdr_regs: lock count of set %0d wraps", set_index);
 
+      // The count of the next cycle, from this cycle's push and retirement
+      reg [LOCK_WIDTH-1:0] count_expected;
+      reg count_known;
+
+      always @(posedge clk) begin
+        count_known <= rst_n;
+        count_expected <= count + {{(LOCK_WIDTH - 1) {1'b0}}, raise} -
+            {{(LOCK_WIDTH - 1) {1'b0}}, lower};
+      end
+
       assert_lock_step :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          ##1 count == $past(count) + $past(raise) - $past(lower))
+      assert property (@(posedge clk) disable iff (!rst_n) count_known |-> count == count_expected)
       else $error("csw_hdr_regs: lock count of set %0d moved without a push or retirement",
                   set_index);
 
+      // The set as it was in the previous cycle, and whether it was locked
+      reg [SET_WIDTH-1:0] bits_before;
+      reg locked_before;
+
+      always @(posedge clk) begin
+        bits_before   <= bits;
+        locked_before <= rst_n && (count != 0);
+      end
+
       assert_locked_stable :
-      assert property (@(posedge clk) disable iff (!rst_n) count != 0 |=> $stable(bits))
+      assert property (@(posedge clk) disable iff (!rst_n) locked_before |-> bits == bits_before)
       else $error("csw_hdr_regs: locked set %0d changed", set_index);
 
       for (genvar entry = 0; entry < BLEND_ENTRIES; entry = entry + 1) begin : g_blend

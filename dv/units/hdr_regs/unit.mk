@@ -16,7 +16,11 @@ hdr_regs_scenario = $(if $(findstring -access,$(1)),0,$(if $(findstring -queue,$
   $(if $(findstring -reset,$(1)),6,7)))))))
 hdr_regs_build = $(if $(findstring -small,$(1)),$(HDR_REGS_SMALL),$(HDR_REGS_SHIPPED))
 hdr_regs_seed = $(if $(findstring -small,$(1)),52,51)
+# The reset and random tests start every state bit of the unit at a random value.
+hdr_regs_init = $(if $(filter hdr-regs-reset hdr-regs-random,$(1)),\
+  $(call sim_random_init,$(call hdr_regs_seed,$(1)),csw_hdr_regs))
 
 $(addprefix test-,$(HDR_REGS_TESTS)): test-%:
 	@dv/scripts/run_sim.sh $* $(LOG_DIR) $(call hdr_regs_seed,$*) tb $(HDR_REGS_FILES) \
-	  $(call hdr_regs_build,$*) -GSCENARIO=$(strip $(call hdr_regs_scenario,$*))
+	  $(call hdr_regs_build,$*) -GSCENARIO=$(strip $(call hdr_regs_scenario,$*)) \
+	  $(call hdr_regs_init,$*)
