@@ -1,4 +1,3 @@
-// Assertions on the merge's handshakes, group order and output skid buffer.
 module csw_hdr_merge_checker #(
     parameter LANES = 8,
     parameter EXPOSURES = 4,
