@@ -276,9 +276,10 @@ E = 4, temporal denoise      2.61          2.54          0.334
 ===========================  ============  ============  ===============
 
 The group rates are at latency 120. E = 3 and 4 with denoise run at the read
-port, 40 and 48 beats for 16 groups. In every test, the first group of a slice that waited for its data was
-first offered 5 edges after the edge that took its last R beat, as in the
-table above, and the closest slice starts were exactly n / 8 cycles apart.
+port, 40 and 48 beats for 16 groups. In every test, the first group of a
+slice that waited for its data could first be taken at the fifth edge after
+the edge that took its last R beat, as in the table above, and the closest
+slice starts were exactly n / 8 cycles apart.
 
 At latency 253 one burst holds its count for about 262 cycles for 8 beats,
 so 32 outstanding bursts keep the port about 97% busy. This is why E = 2
