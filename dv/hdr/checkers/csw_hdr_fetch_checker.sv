@@ -1,4 +1,3 @@
-// Assertions on the fetch unit's handshakes, read bursts and landing ring.
 `include "csw_defs.vh"
 `include "csw_hdr_defs.vh"
 
