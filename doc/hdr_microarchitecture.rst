@@ -76,6 +76,9 @@ Field              Width                   Contents
 ``grp_set``        2                       parameter set of the job (also on the marker)
 =================  ======================  ===============================================
 
+On a marker, ``grp_row``, ``grp_column``, ``grp_raw`` and ``grp_prev`` are
+0, and the job fields are those pushed, also for a bad descriptor.
+
 ``mrg`` (merge to denoise) carries the merged value of lane l at
 ``mrg_value[24l +: 24]``, its flags at ``mrg_flags[4l +: 4]`` (bits 0 to 2
 the ghost bits of pairs 0 to 2, bit 3 clipped), ``mrg_prev`` passed through,
@@ -104,14 +107,19 @@ fewer than 32 bursts are outstanding. Issue is paced to the lanes: the
 first burst of a slice of n pixels goes out no sooner than n / 8 cycles
 after the first burst of the slice before, so a job that reads faster than
 its lanes consume (E = 1 without denoise) does not fill the ring ahead of
-them and delay its completion. The next job's reads start once the job
-before has issued its last slice.
+them and delay its completion. The spacing is counted between the AR
+handshakes of the two first bursts, across job boundaries, and n is the pixel
+count of the later slice. The limit of 32 outstanding bursts is checked burst
+by burst, and a burst counts from its load into the AR register. The next
+job's reads start once the job before has issued its last slice.
 
 A group is presented when every burst that it reads has landed. A raw slot
 gives one beat every two groups, a previous-frame slot one beat a group. A
 burst with a failed beat marks its slot. The first group that reads a
-marked slot ends the job's groups: the marker follows, flagged, and the
-job's remaining data are drained from the ring and dropped.
+marked slot ends the job's groups. The job's remaining slices are freed as
+they land, and the flagged marker follows once the last of them has been
+freed, so no data of the job is left in the ring when the next job's groups
+start.
 
 Merge
 -----
