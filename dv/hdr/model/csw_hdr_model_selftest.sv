@@ -227,6 +227,53 @@ module tb;
     #1;
   endtask
 
+  // BLENDS STAY BETWEEN THEIR INPUTS
+  task automatic between_cases();
+    for (int n = 0; n < 20000; n++) begin
+      csw_hdr_params p = new();
+      int exposures = 1 + n % 4;
+      int x = $urandom_range(1);
+      int y = $urandom_range(1);
+      int unsigned raw[4];
+      int unsigned value;
+      int unsigned out;
+      int unsigned kidx;
+      int unsigned previous;
+      longint low = VALUE_MAX;
+      longint high = 0;
+      bit [3:0] flags;
+      p.randomize_fields(n % 3);
+      for (int i = 0; i < 4; i++) begin
+        longint dark;
+        longint scaled;
+        if ($urandom_range(1)) raw[i] = $urandom_range(16'hFFFF);
+        else raw[i] = (i < 3) ? p.knee[i] + $urandom_range(600) - 300 : $urandom_range(4095);
+        raw[i] &= 16'hFFFF;
+        dark = (raw[i] > p.black[i][2*y+x]) ? raw[i] - p.black[i][2*y+x] : 0;
+        scaled = (dark * p.gain[i] + 128) >> 8;
+        if (scaled > VALUE_MAX) scaled = VALUE_MAX;
+        if (i < exposures && scaled < low) low = scaled;
+        if (i < exposures && scaled > high) high = scaled;
+      end
+      csw_hdr_model::merge_pixel(p, exposures, n % 2, x, y, raw, value, flags);
+      checks++;
+      if (value < low || value > high)
+        csw_log::error($sformatf("merged %0d outside %0d..%0d for %s", value, low, high,
+                                 p.describe()));
+      if ((flags[2:0] >> (exposures - 1)) != 0)
+        csw_log::error($sformatf("ghost flags %b with %0d exposures", flags[2:0], exposures));
+
+      previous = $urandom_range(1) ? ($urandom() & VALUE_MAX) : value + $urandom_range(64) - 32;
+      previous &= VALUE_MAX;
+      csw_hdr_model::denoise_pixel(p, value, previous, $urandom_range(2295), out, kidx);
+      checks++;
+      if (kidx > 15 || (out < value && out < previous) || (out > value && out > previous))
+        csw_log::error($sformatf("denoised %0d, kidx %0d from %0d and previous %0d", out, kidx,
+                                 value, previous));
+    end
+    #1;
+  endtask
+
   // TEMPORAL DENOISE ON SMALL FRAMES
   // One exposure at gain 1.0 and black 0 makes acc equal to the raw value.
   function automatic csw_hdr_result temporal_frame(csw_hdr_params p, int width, int height,
@@ -729,6 +776,7 @@ module tb;
     blend_cases();
     ghost_cases();
     clip_cases();
+    between_cases();
     dead_zone_cases();
     motion_index_cases();
     edge_cases();
