@@ -603,14 +603,43 @@ package csw_hdr_model_pkg;
       return first;
     endfunction
 
+    // The same by position in read_bursts order, for frames that overlap, where one start
+    // address can belong to several bursts of the job
+    static function int received_groups_by_index(csw_hdr_desc d, int failed_indices[$]);
+      csw_hdr_read_t reads[$];
+      int groups = d.width_field() / LANES;
+      int first = groups * d.height_field();
+      read_plan(d, reads);
+      foreach (failed_indices[f]) begin
+        int k = failed_indices[f];
+        if (k >= 0 && k < reads.size()) begin
+          int group = reads[k].row * groups + reads[k].first_column / LANES;
+          if (group < first) first = group;
+        end
+      end
+      return first;
+    endfunction
+
     static function csw_hdr_result run(csw_hdr_desc d, csw_hdr_params p, csw_hdr_source memory,
                                        longint unsigned failed_bursts[$]);
+      if (d.bad()) return run_received(d, p, memory, 0);
+      return run_received(d, p, memory, received_groups(d, failed_bursts));
+    endfunction
+
+    static function csw_hdr_result run_by_index(csw_hdr_desc d, csw_hdr_params p,
+                                                csw_hdr_source memory, int failed_indices[$]);
+      if (d.bad()) return run_received(d, p, memory, 0);
+      return run_received(d, p, memory, received_groups_by_index(d, failed_indices));
+    endfunction
+
+    // A job whose input counts as received for its first groups in raster order
+    static function csw_hdr_result run_received(csw_hdr_desc d, csw_hdr_params p,
+                                                csw_hdr_source memory, int received);
       csw_hdr_result result = new();
       bit [31:0] words[];
       int columns;
       int rows;
       int groups;
-      int received;
       if (d.bad()) begin
         result.config_error = 1;
         return result;
@@ -618,7 +647,6 @@ package csw_hdr_model_pkg;
       columns = d.width_field();
       rows = d.height_field();
       groups = columns / LANES;
-      received = received_groups(d, failed_bursts);
       result.read_error = received < groups * rows;
       frame_words(d, p, memory, words);
 
