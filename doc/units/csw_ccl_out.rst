@@ -8,8 +8,9 @@ gathered into INCR bursts of up to four records that never cross a 256-byte
 boundary. Jobs retire in order, each after the write response of its last
 burst, and report their counts and flags on ``retire_*``.
 
-The unit is one module, ``csw_ccl_out``. Only ``AXI_DATA_WIDTH`` 256 is
-supported, which its checker asserts.
+The unit is ``csw_ccl_out`` with the common retirement queue
+``csw_write_retire``, which csw_hdr_out also uses. Only ``AXI_DATA_WIDTH``
+256 is supported, which its checker asserts.
 
 Ports
 -----
@@ -79,16 +80,17 @@ words 4 to 7, and raises ``wlast`` on the burst's last beat.
 Retirement
 ----------
 
-One queue of 32 one-bit entries holds, in issue order, a burst entry for
-every closed burst and a job-end entry for every marker. A marker is taken
-only once no burst is open, so the job's bursts are always queued ahead of
-its end. ``bready`` is high while the head is a burst entry, and each write
-response pops one. A response other than OKAY marks the job that is
-retiring next. A job-end entry at the head retires its job in that cycle,
-pops the summary FIFO, and drives ``retire_*`` from a register one cycle
-later. A job that wrote nothing retires as soon as its end reaches the head,
-that is, once the job ahead of it has retired. When the queue is full, no
-burst closes and no marker is taken.
+The queue of ``csw_write_retire`` holds 32 one-bit entries, in issue order,
+a burst entry for every closed burst and a job-end entry for every marker. A
+marker is taken only once no burst is open, so the job's bursts are always
+queued ahead of its end. ``bready`` is high while the head is a burst entry,
+and each write response pops one. A response other than OKAY marks the job
+that is retiring next. A job-end entry at the head retires its job in that
+cycle, pops the summary FIFO of ``csw_write_retire``, and drives
+``retire_*`` from a register one cycle later. A job that wrote nothing
+retires as soon as its end reaches the head, that is, once the job ahead of
+it has retired. When the queue is full, no burst closes and no marker is
+taken.
 
 Reset
 -----
@@ -134,6 +136,33 @@ Test                     Content
 In ``make test-ccl-out-rate`` the 512 records took 1,030 cycles from the first
 record offered to the last retirement, 0.497 records a cycle, which is the
 data channel's two beats a record.
+
+Move of the retirement queue
+----------------------------
+
+The pending queue, the summary FIFO, the write error flag and the retirement
+registers moved into ``csw_write_retire`` in commit ``97d0382``, a change meant
+to keep the unit's behaviour. ``make out-equiv`` synthesizes ``csw_ccl_out``
+of commit ``817b729`` and proves the new RTL equal to that netlist after both
+are held in reset for two cycles. The CCL tests were run again on the new
+RTL with the checker of ``csw_write_retire`` bound: the five unit tests of
+this unit, the 20 top-level tests and the two top-level runs from a random
+initial state.
+
+=============================================  ============================================
+Run                                            Result on commit ``97d0382``
+=============================================  ============================================
+``make out-equiv``                             proved, 440 outputs compared, in 126 s and
+                                               in 273 s on a second run with the machine
+                                               busy
+``make test-ccl-out-*`` (5 tests)              all pass
+``make test-ccl-*``, 22 top-level runs         all pass
+=============================================  ============================================
+
+As a check of the comparison itself, the same run against a copy of the new
+RTL in which a job's write error flag was never cleared reported a
+difference in 19 s. The ``ccl-model-selftest`` test does not use the RTL and
+was not run.
 
 Timing
 ------
