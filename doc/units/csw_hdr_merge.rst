@@ -193,3 +193,20 @@ Test                        Content
                             mid-traffic, and a group offered in the first cycle
                             after each reset
 ==========================  ===========================================================
+
+In ``make test-hdr-merge-random`` the model counted 1,965 ghosts kept on the
+longer exposure, 2,165 taken from the shorter one, 259 differences within one
+LSB of the threshold, 3,430 clamped scaled values and 1,363 pixels clipped by
+that clamp.
+
+Timing
+------
+
+``make synth SYNTH_UNITS=csw_hdr_merge SYNTH_BUILDS=hdr`` on the RTL of commit
+``6a4a50b`` gave 128,987 cells, 15,046 of them registers, and a worst setup
+slack of 693 ps at 2,604 ps before placement. The worst paths start at
+``param_sets``, which carries 30% of the period as input delay, and run
+through the set select into the threshold add of pair 0 or the slope
+multiply. The longest path between registers, from the set index of stage 1
+through the gain select and the 16 x 20 multiply, was estimated at 1,130 ps.
+The unit has not been laid out, and no equivalence check has been run on it.
