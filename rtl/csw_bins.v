@@ -53,6 +53,10 @@ module csw_bins #(
   localparam GROUPS = BANKS / WORDS_PER_BEAT;
   localparam GROUP_WIDTH = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam SUM_WIDTH = BIN_WIDTH + 1;
+  localparam LOW_WIDTH = BIN_WIDTH / 3;
+  localparam MIDDLE_WIDTH = BIN_WIDTH / 3;
+  localparam UPPER_WIDTH = SUM_WIDTH - LOW_WIDTH;
+  localparam HIGH_WIDTH = UPPER_WIDTH - MIDDLE_WIDTH;
   localparam [BIN_WIDTH-1:0] BIN_MAX = {1'b0, {(BIN_WIDTH - 1) {1'b1}}};
   localparam [BIN_WIDTH-1:0] BIN_MIN = {1'b1, {(BIN_WIDTH - 1) {1'b0}}};
 
@@ -169,6 +173,30 @@ module csw_bins #(
     side_weight_reg <= side_weight;
   end
 
+  // CARRIED SIDE WEIGHTS
+  // The weight parts for a carry in are formed on arrival, a cycle ahead of
+  // the add, because the side bins have no earlier stage to form them in.
+  reg [MIDDLE_WIDTH:0] side_middle_carried_reg[0:1];  // middle weight part plus one
+  reg [HIGH_WIDTH-1:0] side_high_carried_reg[0:1];  // high weight part plus one
+
+  wire [2*UPPER_WIDTH-1:0] side_weight_upper = {
+    {(SUM_WIDTH - MERGE_WIDTH) {side_weight[2*MERGE_WIDTH-1]}},
+    side_weight[2*MERGE_WIDTH-1:MERGE_WIDTH+LOW_WIDTH],
+    {(SUM_WIDTH - MERGE_WIDTH) {side_weight[MERGE_WIDTH-1]}},
+    side_weight[MERGE_WIDTH-1:LOW_WIDTH]
+  };
+
+  always @(posedge clk) begin
+    side_middle_carried_reg[0] <= {1'b0, side_weight_upper[0+:MIDDLE_WIDTH]} +
+        {{MIDDLE_WIDTH{1'b0}}, 1'b1};
+    side_middle_carried_reg[1] <= {1'b0, side_weight_upper[UPPER_WIDTH+:MIDDLE_WIDTH]} +
+        {{MIDDLE_WIDTH{1'b0}}, 1'b1};
+    side_high_carried_reg[0] <= side_weight_upper[UPPER_WIDTH-1:MIDDLE_WIDTH] +
+        {{(HIGH_WIDTH - 1) {1'b0}}, 1'b1};
+    side_high_carried_reg[1] <= side_weight_upper[2*UPPER_WIDTH-1:UPPER_WIDTH+MIDDLE_WIDTH] +
+        {{(HIGH_WIDTH - 1) {1'b0}}, 1'b1};
+  end
+
   // SIDE BINS
   // Index set*2 + side: underflow and overflow of set 0, then of set 1.
   // A request for bin 0 reads both side bins on a wide bus, and a one-word
@@ -189,9 +217,38 @@ module csw_bins #(
       reg [BIN_WIDTH-1:0] value_reg;
       wire update = side_valid_reg[SIDE] && (side_set_reg == SET[0]);
       wire cleared = side_hit[SIDE] && (readout_set_reg == SET[0]);
-      wire [SUM_WIDTH-1:0] sum = {value_reg[BIN_WIDTH-1], value_reg} +
-          {{(SUM_WIDTH - MERGE_WIDTH) {side_weight_reg[SIDE*MERGE_WIDTH+MERGE_WIDTH-1]}},
-           side_weight_reg[SIDE*MERGE_WIDTH+:MERGE_WIDTH]};
+      wire [SUM_WIDTH-1:0] weight = {
+        {(SUM_WIDTH - MERGE_WIDTH) {side_weight_reg[SIDE*MERGE_WIDTH+MERGE_WIDTH-1]}},
+        side_weight_reg[SIDE*MERGE_WIDTH+:MERGE_WIDTH]
+      };
+
+      // CARRY-SELECT ADD
+      // The bin and its clamp form a one-cycle loop, so the add is split as
+      // in the banks. The carries pick by AND-OR, which keeps synthesis from
+      // merging the two sums of a part back into one chain.
+      wire [LOW_WIDTH:0] low = {1'b0, value_reg[LOW_WIDTH-1:0]} + {1'b0, weight[LOW_WIDTH-1:0]};
+      wire low_carry = low[LOW_WIDTH];
+
+      wire [MIDDLE_WIDTH-1:0] value_middle = value_reg[LOW_WIDTH+:MIDDLE_WIDTH];
+      wire [MIDDLE_WIDTH:0] middle_carry_clear = {1'b0, value_middle} +
+          {1'b0, weight[LOW_WIDTH+:MIDDLE_WIDTH]};
+      wire [MIDDLE_WIDTH:0] middle_carry_set = {1'b0, value_middle} + side_middle_carried_reg[SIDE];
+      wire [MIDDLE_WIDTH-1:0] middle =
+          ({MIDDLE_WIDTH{low_carry}} & middle_carry_set[MIDDLE_WIDTH-1:0]) |
+          ({MIDDLE_WIDTH{!low_carry}} & middle_carry_clear[MIDDLE_WIDTH-1:0]);
+      wire middle_carry = middle_carry_clear[MIDDLE_WIDTH] ||
+          (low_carry && middle_carry_set[MIDDLE_WIDTH]);
+
+      wire [HIGH_WIDTH-1:0] value_high = {
+        value_reg[BIN_WIDTH-1], value_reg[BIN_WIDTH-1:LOW_WIDTH+MIDDLE_WIDTH]
+      };
+      wire [HIGH_WIDTH-1:0] high_carry_clear = value_high +
+          weight[SUM_WIDTH-1:LOW_WIDTH+MIDDLE_WIDTH];
+      wire [HIGH_WIDTH-1:0] high_carry_set = value_high + side_high_carried_reg[SIDE];
+      wire [HIGH_WIDTH-1:0] high = ({HIGH_WIDTH{middle_carry}} & high_carry_set) |
+          ({HIGH_WIDTH{!middle_carry}} & high_carry_clear);
+
+      wire [SUM_WIDTH-1:0] sum = {high, middle, low[LOW_WIDTH-1:0]};
       wire clamp = (sum[SUM_WIDTH-1] != sum[SUM_WIDTH-2]);
 
       always @(posedge clk) begin
