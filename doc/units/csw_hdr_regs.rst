@@ -231,5 +231,13 @@ refused set write answered SLVERR with ``ERROR.LOCKED``, sticky ``ERROR``
 bits, ``irq`` low in reset and its timing. The checkers of the common
 modules are bound inside the unit as well.
 
-Not run on this unit yet: the coverage build in Verilator, formal proofs,
-the mutant table, gate-level simulation, layout and equivalence.
+The reset and random tests start every state bit of the unit at a random
+value. The same testbench was also built in Verilator with assertions on
+and passed all eight scenarios at the shipped parameters, on seed 51 and
+without the random start. There, properties written with ``$past`` and
+``$stable`` on the per-set slices failed in every cycle although the sets
+behaved, so the lock step and the locked set are checked against copies
+registered in the checker.
+
+Not run on this unit yet: the coverage build, formal proofs, the mutant
+table, gate-level simulation, layout and equivalence.
