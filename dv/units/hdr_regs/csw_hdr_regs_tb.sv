@@ -1186,6 +1186,7 @@ module tb #(
   task automatic scenario_lock();
     desc_t d;
     bit [11:0] addr;
+    bit [31:0] data;
     disable_liveness = 0;
     flag_percent = 0;
     // Fill each set, then lock it with one queued job
@@ -1221,11 +1222,13 @@ module tb #(
       wait_cycles(4);
       read_check(STATUS);
       addr = random_set_addr(s);
-      write_check(addr, $urandom, 4'hF);
+      data = $urandom;
+      write_check(addr, data, 4'hF);
+      read_check(addr);
       retire_now();
       wait_cycles(1);
       read_check(STATUS);
-      write_check(addr, 32'hA5A5_5A5A, 4'hF);
+      write_check(addr, data, 4'hF);
       read_check(addr);
       read_check(ERROR);
       write_check(ERROR, 32'h1F, 4'h1);
