@@ -82,7 +82,8 @@ On a marker, ``grp_row``, ``grp_column``, ``grp_raw`` and ``grp_prev`` are
 ``mrg`` (merge to denoise) carries the merged value of lane l at
 ``mrg_value[24l +: 24]``, its flags at ``mrg_flags[4l +: 4]`` (bits 0 to 2
 the ghost bits of pairs 0 to 2, bit 3 clipped), ``mrg_prev`` passed through,
-and the row, column, first, last, temporal and set fields of the group.
+and the row, column, first, last, temporal and set fields of the group. On
+a marker, ``mrg_value`` and ``mrg_flags`` carry no meaning.
 
 ``res`` (denoise to output) carries the 8 output words at
 ``res_words[32l +: 32]``, the row, the column and ``res_last``, the last
@@ -129,7 +130,8 @@ Its stages follow the arithmetic of the specification: linearize (subtract,
 16 x 20 multiply, round and clamp) and knee (subtract, 16 x 16 multiply,
 clamp) side by side, then the three pair blends in turn, each a subtract,
 the ghost compare, a 25 x 9 multiply and the rounding add. Pairs at or
-above E pass ``acc`` through. Every multiply and every add of 24 bits or
+above E - 1 pass ``acc`` through with their ghost bit at 0, so E = 1 gives
+``s_0``. Every multiply and every add of 24 bits or
 more has a stage of its own at 384 MHz.
 
 Denoise
