@@ -153,8 +153,8 @@ Timing
 ------
 
 Synthesized alone with the shipped parameters at the slow corner
-(``make synth-csw_hdr_regs.hdr SYNTH_SDC_hdr=syn/csw_hdr.sdc`` on commit
-``72189bb``), the unit has 30,334 cells and meets the clock with 886 ps of
+(``make synth SYNTH_UNITS=csw_hdr_regs SYNTH_BUILDS=hdr`` on commit
+``fa3d960``), the unit has 30,334 cells and meets the clock with 886 ps of
 slack. Its worst path runs from the ``out_job_ready`` input to the
 ``job_push`` output, under the port budgets of the SDC. The design read
 check of the unit alone finds no latch, loop, or undriven or multiply
