@@ -257,8 +257,12 @@ Offset      Name              Fields
 ``0x60+4m`` ``BLEND``         m = 0 to 7: entry 2m in [8:0], entry 2m + 1 in [24:16]
 ==========  ================  ==============================================================
 
-i runs from 0 to 3 and j from 0 to 2. A ``BLEND`` entry written above 256
-is stored as 256. The quad position of pixel (x, y) is
+i runs from 0 to 3 and j from 0 to 2. A ``BLEND`` entry is clamped to 256
+after the written bytes are merged with the stored value, so a byte write
+can also be clamped. Windows of sets at or above ``PARAM_SETS`` are
+unmapped, and their ``SET_LOCKED`` bits read 0. ``DESC_EXP_LO`` and
+``DESC_EXP_HI`` stay mapped for every i from 0 to 3 whatever ``EXPOSURES``
+is. The quad position of pixel (x, y) is
 ``c = 2 * (y mod 2) + (x mod 2)``, so one set serves any Bayer phase and a
 mono sensor.
 
@@ -290,7 +294,9 @@ Field              Meaning
 A descriptor is checked when it is dispatched. It is bad if any of these
 holds:
 
-* E is 0 or above 4, or ``FORMAT`` is above 3.
+* E is 0 or above ``EXPOSURES``, or ``FORMAT`` is above 3.
+* ``SET`` is not below ``PARAM_SETS`` (possible only in a build with fewer
+  than four sets).
 * ``WIDTH`` is 0, above ``MAX_WIDTH`` or not a multiple of 16, or
   ``HEIGHT`` is 0 or above ``MAX_HEIGHT``.
 * ``EXP_i`` for any i below E, ``RAW_STRIDE``, ``OUT`` or ``OUT_STRIDE`` is
