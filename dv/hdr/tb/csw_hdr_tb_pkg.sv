@@ -562,6 +562,10 @@ package csw_hdr_tb_pkg;
         csw_log::error($sformatf("%s retired with %0d of %0d read bursts issued", job.describe(),
                                  job.reads_issued, job.reads.size()));
       end
+      if (job.mismatches > 0) begin
+        csw_log::error($sformatf("%s wrote %0d of its %0d words wrong", job.describe(),
+                                 job.mismatches, job.words()));
+      end
       if (job.write_fail != job.write_error_seen) begin
         csw_log::error($sformatf("%s planned write error %0d, answered %0d", job.describe(),
                                  job.write_fail, job.write_error_seen));

@@ -225,6 +225,10 @@ module tb_hdr;
           waited++;
         end
         repeat ($urandom_range(0, 40)) @(posedge clk);
+        while (env.axi.writes_outstanding == 0 && waited < 200000) begin
+          @(posedge clk);
+          waited++;
+        end
         $display("CSW_INFO reset with %0d write bursts outstanding", env.axi.writes_outstanding);
         if (env.axi.writes_outstanding == 0) csw_log::error("no writes in flight at reset");
         env.coverage.event_cg.sample(EVENT_RESET_WRITES);
