@@ -170,6 +170,7 @@ package csw_hdr_tb_pkg;
     longint first_read_cycle = -1;
     longint last_read_cycle = -1;
     longint completion_cycle = -1;
+    longint first_write_cycle = -1;
     bit retired = 0;
 
     function int words();
@@ -310,6 +311,7 @@ package csw_hdr_tb_pkg;
     csw_hdr_job write_owner[int];
     int records_checked = 0;
     int ring_stalls = 0;
+    bit verbose = 0;
     longint words_checked = 0;
 
     function new(csw_hdr_coverage coverage, csw_axi_memory axi);
@@ -481,6 +483,7 @@ package csw_hdr_tb_pkg;
       csw_hdr_job job;
       if (!write_owner.exists(burst.index) || write_owner[burst.index] == null) return;
       job = write_owner[burst.index];
+      if (job.first_write_cycle < 0) job.first_write_cycle = cycle;
       if (strobe != '1) begin
         csw_log::error($sformatf("write strobe %h at %h of %s", strobe,
                                  burst.address + beat * BUS_BYTES, job.describe()));
@@ -541,6 +544,11 @@ package csw_hdr_tb_pkg;
       job = jobs[retired];
       retired++;
       records_checked++;
+      if (verbose) begin
+        $display("CSW_INFO record of %s: reads %0d to %0d, first write %0d, popped %0d, %0d words",
+                 job.describe(), job.first_read_cycle, job.last_read_cycle, job.first_write_cycle,
+                 cycle, job.words_written);
+      end
       job.retired = 1;
       expected = job.expected_head();
       if (head != expected) begin
@@ -927,10 +935,12 @@ package csw_hdr_tb_pkg;
       int row;
       int burst;
       int beat;
+      bit row_chosen;
       if (count == 0 || position == FAIL_NONE) return;
       per_row = count / job.desc.height;
       row = (job.desc.height > 1) ? $urandom_range(1, job.desc.height - 1) : 0;
-      if (next_fail_row >= 0 && next_fail_row < job.desc.height) row = next_fail_row;
+      row_chosen = next_fail_row >= 0 && next_fail_row < job.desc.height;
+      if (row_chosen) row = next_fail_row;
       next_fail_row = -1;
       case (position)
         FAIL_FRAME_FIRST: begin
@@ -951,7 +961,8 @@ package csw_hdr_tb_pkg;
         end
         default: begin
           burst = $urandom_range(0, count - 1);
-          beat  = $urandom_range(0, job.reads[burst].beats - 1);
+          if (row_chosen) burst = row * per_row + $urandom_range(0, per_row - 1);
+          beat = $urandom_range(0, job.reads[burst].beats - 1);
         end
       endcase
       job.failed_bursts.push_back(job.reads[burst].address);
@@ -1532,6 +1543,25 @@ package csw_hdr_tb_pkg;
       next_fail_row = 200;
       submit(new_desc(2, 0, 64, 210));
       wait_idle(3000000);
+      check_quiet(5'b00100);
+      clear_errors();
+    endtask
+
+    // Read errors that arrive while earlier groups still wait in the ring, with
+    // the write side slowed so that reads run well ahead of the lanes
+    task test_read_error_backlog();
+      configure_all(1);
+      set_latency(60, 60);
+      set_backpressure(0);
+      for (int i = 0; i < 12; i++) begin
+        csw_hdr_desc d = new_desc(1 + i % 4, i % 3 != 2, 16 * $urandom_range(9, 40),
+                                  $urandom_range(3, 8), $urandom_range(0, 3), $urandom_range(0, 3));
+        axi.set_ready(100, 0, $urandom_range(3, 10), $urandom_range(3, 10), 0);
+        next_fail_position = FAIL_RANDOM;
+        next_fail_row = $urandom_range(2, d.height - 1);
+        submit(d);
+        wait_idle(2000000);
+      end
       check_quiet(5'b00100);
       clear_errors();
     endtask

@@ -242,6 +242,7 @@ module tb_hdr;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     env = new(axil, axi);
+    env.scoreboard.verbose = $test$plusargs("VERBOSE");
     env.registers.idle();
     fork
       env.axi.run();
@@ -263,6 +264,7 @@ module tb_hdr;
       "locked-set": env.test_locked_set();
       "read-error": env.test_read_error();
       "read-error-edges": env.test_read_error_edges();
+      "read-error-backlog": env.test_read_error_backlog();
       "write-error": env.test_write_error();
       "unmapped": env.test_unmapped();
       "reset": test_reset();
