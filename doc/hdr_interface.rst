@@ -134,7 +134,9 @@ described under Errors.
 
 Writes. Output row y is written from its left edge in bursts of up to 8
 beats (64 pixels, 256 bytes): burst k of the row covers pixels 64k to
-``min(64k + 63, WIDTH - 1)``. Each beat holds 8 words, every byte strobed,
+``min(64k + 63, WIDTH - 1)``. A job cut by a read error writes these bursts
+up to the last group of its prefix, and the burst that holds that group
+ends with it, so it has from 1 to 8 beats. Each beat holds 8 words, every byte strobed,
 word j of the beat in bytes 4j to 4j + 3. Rows are written in order, and
 the writes of consecutive jobs follow each other in job order. ``awvalid``
 for a burst is never later than its first ``wvalid``. Up to 32 write
