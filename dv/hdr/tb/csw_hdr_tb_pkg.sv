@@ -1511,10 +1511,10 @@ package csw_hdr_tb_pkg;
     endtask
 
     // READ ERRORS
-    task test_read_error();
+    task test_read_error(int count);
       configure_all(1);
       set_backpressure(1);
-      for (int i = 0; i < 12; i++) begin
+      for (int i = 0; i < count; i++) begin
         csw_hdr_desc d = random_desc(320, 8);
         if (i % 3 == 0) apply_channels();
         if (d.height < 2) d.height = 2;
