@@ -1566,6 +1566,30 @@ package csw_hdr_tb_pkg;
       clear_errors();
     endtask
 
+    // Two jobs with read errors back to back and a clean job behind them, whose
+    // slices land while the failed jobs drain
+    task test_read_error_follow(int rounds);
+      configure_all(1);
+      set_backpressure(1);
+      for (int i = 0; i < rounds; i++) begin
+        csw_hdr_desc clean;
+        if (i % 4 == 0) apply_channels();
+        for (int k = 0; k < 2; k++) begin
+          csw_hdr_desc failed = random_desc(320, 8);
+          if (failed.height < 2) failed.height = 2;
+          next_fail_position = FAIL_RANDOM;
+          submit(failed);
+        end
+        clean = new_desc($urandom_range(1, 4), $urandom_range(0, 1),
+                         256 + 16 * $urandom_range(1, 4), 2, $urandom_range(0, 3),
+                         $urandom_range(0, 3));
+        submit(clean);
+      end
+      wait_idle(3000000);
+      check_quiet(5'b00100);
+      clear_errors();
+    endtask
+
     // WRITE ERRORS
     task test_write_error();
       configure_all(1);

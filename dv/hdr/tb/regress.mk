@@ -1,6 +1,6 @@
 # HDR SEED SWEEP (outside continuous integration)
 HDR_REGRESS_TESTS ?= hdr-random hdr-mixed hdr-read-error hdr-read-error-edges hdr-read-error-backlog \
-  hdr-read-error-long hdr-write-error \
+  hdr-read-error-long hdr-read-error-follow hdr-write-error \
   hdr-reset hdr-alternate hdr-widths hdr-barrier hdr-bad-descriptor hdr-queue-overflow \
   hdr-locked-set hdr-unmapped hdr-smoke hdr-mixed-random-init hdr-reset-random-init
 HDR_REGRESS_DIR := $(BUILD)/regress-hdr

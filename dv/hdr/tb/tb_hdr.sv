@@ -264,6 +264,7 @@ module tb_hdr;
       "locked-set": env.test_locked_set();
       "read-error": env.test_read_error(12);
       "read-error-long": env.test_read_error(60);
+      "read-error-follow": env.test_read_error_follow(30);
       "read-error-edges": env.test_read_error_edges();
       "read-error-backlog": env.test_read_error_backlog();
       "write-error": env.test_write_error();
