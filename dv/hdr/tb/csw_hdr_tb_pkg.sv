@@ -641,6 +641,7 @@ package csw_hdr_tb_pkg;
     bit next_write_fail = 0;
     bit wait_for_room = 1;
     bit popping = 1;
+    bit irq_done_only = 0;  // IRQ_ENABLE holds DONE alone
     bit pop_busy = 0;
 
     longint unsigned next_address = 64'h12_0000_0000;
@@ -801,6 +802,7 @@ package csw_hdr_tb_pkg;
     // The registers test keeps IRQ_ENABLE at its reset value
     task start(bit enable_irq = 1);
       if (enable_irq) write_okay(REG_IRQ_ENABLE, 1);
+      irq_done_only = enable_irq;
       fork
         pop_records();
         watch_irq();
@@ -832,17 +834,25 @@ package csw_hdr_tb_pkg;
       scoreboard.check_record(head, ghost, clipped, motion, cycle());
     endtask
 
+    // With only IRQ_ENABLE.DONE set, irq rises when a record lands in an empty
+    // completion queue. That record is the oldest one not yet popped, because a
+    // pop is checked in the cycle of its response and irq falls a cycle later.
     task watch_irq();
       bit last = 0;
       forever begin
         @(negedge axil_vif.clk);
-        if (axil_vif.irq === 1 && !last) begin
-          irq_rises.push_back(cycle() + 1);
-          for (int i = scoreboard.epoch; i < scoreboard.jobs.size(); i++) begin
-            if (scoreboard.jobs[i].completion_cycle < 0) begin
-              scoreboard.jobs[i].completion_cycle = cycle();
-              break;
+        if (axil_vif.irq === 1 && !last && irq_done_only && axi_vif.rst_n) begin
+          irq_rises.push_back(cycle());
+          if (scoreboard.retired < scoreboard.jobs.size()) begin
+            csw_hdr_job job = scoreboard.jobs[scoreboard.retired];
+            job.completion_cycle = cycle();
+            if (job.words_written != job.words() || job.bursts_answered != job.bursts_addressed) begin
+              csw_log::error($sformatf("record of %s at %0d before its writes were answered (%0d of %0d words, %0d of %0d bursts)",
+                                       job.describe(), cycle(), job.words_written, job.words(),
+                                       job.bursts_answered, job.bursts_addressed));
             end
+          end else begin
+            csw_log::error($sformatf("irq rose at %0d with no job outstanding", cycle()));
           end
         end
         last = (axil_vif.irq === 1);
@@ -1386,6 +1396,7 @@ package csw_hdr_tb_pkg;
       if (desc_count(status) != 8 || error_bits != 32'h1) begin
         csw_log::error($sformatf("after the extra push STATUS %h ERROR %h", status, error_bits));
       end
+      irq_done_only = 0;
       write_okay(REG_IRQ_ENABLE, 2);
       repeat (2) @(posedge axil_vif.clk);
       if (axil_vif.irq !== 1) csw_log::error("no irq with ERROR.QUEUE_OVERFLOW enabled");
@@ -1393,6 +1404,7 @@ package csw_hdr_tb_pkg;
       repeat (2) @(posedge axil_vif.clk);
       if (axil_vif.irq !== 0) csw_log::error("irq stays high after ERROR was cleared");
       write_okay(REG_IRQ_ENABLE, 1);
+      irq_done_only = 1;
       wait_for_room = 1;
       axi.ar_ready_percent = 100;
       wait_idle(1000000);

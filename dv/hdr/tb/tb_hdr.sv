@@ -135,6 +135,7 @@ module tb_hdr;
   // through it unless quiet.
   task automatic reset_block(int length, bit quiet = 0);
     env.popping = 0;
+    env.irq_done_only = 0;
     while (env.pop_busy) @(posedge clk);
     env.bus.get(1);
     @(posedge clk);
@@ -185,6 +186,7 @@ module tb_hdr;
     end
     if ((status & 32'h010F_0FF6) != 0) csw_log::error($sformatf("STATUS %h after reset", status));
     env.expect_register(REG_IRQ_ENABLE, 1, "IRQ_ENABLE after reset");
+    env.irq_done_only = 1;
     env.expect_register(REG_ERROR, 0, "ERROR after reset");
     env.expect_register(REG_DONE_HEAD, 0, "DONE_HEAD after reset");
     for (int address = REG_DESC_CTRL; address <= REG_DESC_OUT_HI; address += 4) begin
