@@ -147,18 +147,16 @@ module csw_hdr_merge #(
 
   // PARAMETERS BY STAGE
   // Each stage reads the set of the group that it holds, because the groups of
-  // two jobs can be in the pipeline at once.
+  // two jobs can be in the pipeline at once. Every select is made one stage
+  // ahead and registered, to keep it out of the multiplies and the threshold add.
   wire [SET_WIDTH-1:0] input_set = pick_set(param_sets, grp_set);
-  wire [SET_WIDTH-1:0] multiply_set = pick_set(
-      param_sets, context_reg[1][CONTEXT_SET+:SET_INDEX_WIDTH]
-  );
 
   wire [2*EXPOSURES*BLACK_WIDTH-1:0] black;
   wire [PAIRS*KNEE_WIDTH-1:0] knee;
-  wire [EXPOSURES*GAIN_WIDTH-1:0] gain;
-  wire [PAIRS*SLOPE_WIDTH-1:0] slope;
-  wire [PAIRS*BASE_WIDTH-1:0] base;
-  wire [PAIRS*SHIFT_WIDTH-1:0] shift;
+  reg [EXPOSURES*GAIN_WIDTH-1:0] gain_reg;  // of the group in stage 1
+  reg [PAIRS*SLOPE_WIDTH-1:0] slope_reg;
+  reg [PAIRS*BASE_WIDTH-1:0] base_reg;  // of the group entering each pair
+  reg [PAIRS*SHIFT_WIDTH-1:0] shift_reg;
   wire [PAIRS-1:0] active;
   wire [PAIRS-1:0] policy;
   wire [SAT_WIDTH-1:0] saturation = input_set[`CSW_HDR_SET_SAT+:SAT_WIDTH];
@@ -175,25 +173,39 @@ module csw_hdr_merge #(
 
       assign black[2*exposure*BLACK_WIDTH+:2*BLACK_WIDTH] = grp_row[0] ?
           input_set[ODD_ROW+:2*BLACK_WIDTH] : input_set[EVEN_ROW+:2*BLACK_WIDTH];
-      assign gain[exposure*GAIN_WIDTH+:GAIN_WIDTH] =
-          multiply_set[`CSW_HDR_SET_GAIN+exposure*GAIN_WIDTH+:GAIN_WIDTH];
+      always @(posedge clk) begin
+        if (advance) begin
+          gain_reg[exposure*GAIN_WIDTH+:GAIN_WIDTH] <=
+              input_set[`CSW_HDR_SET_GAIN+exposure*GAIN_WIDTH+:GAIN_WIDTH];
+        end
+      end
     end
 
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair_set
       localparam ENTRY = 3 + 3 * pair;  // stage that feeds the pair
       wire [SET_WIDTH-1:0] pair_set = pick_set(
-          param_sets, context_reg[ENTRY][CONTEXT_SET+:SET_INDEX_WIDTH]
+          param_sets, context_reg[ENTRY-1][CONTEXT_SET+:SET_INDEX_WIDTH]
       );
       wire [EXP_WIDTH-1:0] exposures = context_reg[ENTRY+2][CONTEXT_EXPOSURES+:EXP_WIDTH];
 
       assign knee[pair*KNEE_WIDTH+:KNEE_WIDTH] =
           input_set[`CSW_HDR_SET_KNEE+pair*KNEE_WIDTH+:KNEE_WIDTH];
-      assign slope[pair*SLOPE_WIDTH+:SLOPE_WIDTH] =
-          multiply_set[`CSW_HDR_SET_SLOPE+pair*SLOPE_WIDTH+:SLOPE_WIDTH];
-      assign base[pair*BASE_WIDTH+:BASE_WIDTH] =
-          pair_set[`CSW_HDR_SET_BASE+pair*BASE_WIDTH+:BASE_WIDTH];
-      assign shift[pair*SHIFT_WIDTH+:SHIFT_WIDTH] =
-          pair_set[`CSW_HDR_SET_SHIFT+pair*SHIFT_WIDTH+:SHIFT_WIDTH];
+      always @(posedge clk) begin
+        if (advance) begin
+          slope_reg[pair*SLOPE_WIDTH+:SLOPE_WIDTH] <=
+              input_set[`CSW_HDR_SET_SLOPE+pair*SLOPE_WIDTH+:SLOPE_WIDTH];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (advance) begin
+          base_reg[pair*BASE_WIDTH+:BASE_WIDTH] <=
+              pair_set[`CSW_HDR_SET_BASE+pair*BASE_WIDTH+:BASE_WIDTH];
+          shift_reg[pair*SHIFT_WIDTH+:SHIFT_WIDTH] <=
+              pair_set[`CSW_HDR_SET_SHIFT+pair*SHIFT_WIDTH+:SHIFT_WIDTH];
+        end
+      end
+
       assign active[pair] = (exposures > pair + 1);
       assign policy[pair] = context_reg[ENTRY+2][CONTEXT_POLICY];
 
@@ -229,11 +241,11 @@ module csw_hdr_merge #(
           .in_knee(knee),
           .in_saturation(saturation),
           .in_last(in_last),
-          .gain(gain),
-          .slope(slope),
+          .gain(gain_reg),
+          .slope(slope_reg),
           .scale_last(scale_last),
-          .base(base),
-          .shift(shift),
+          .base(base_reg),
+          .shift(shift_reg),
           .active(active),
           .policy(policy),
           .out_value(value[lane*VALUE_WIDTH+:VALUE_WIDTH]),
@@ -289,7 +301,6 @@ module csw_hdr_merge #(
   wire unused_fields = &{
     1'b0,
     input_set,
-    multiply_set,
     grp_row[COORD_WIDTH-1:1],
     out_context[CONTEXT_EXPOSURES+:EXP_WIDTH],
     out_context[CONTEXT_POLICY]

@@ -44,10 +44,10 @@ module csw_hdr_merge_lane #(
   localparam FLAG_WIDTH = `CSW_HDR_FLAG_WIDTH;
   localparam ROUND_SHIFT = `CSW_HDR_KNEE_SHIFT;
   localparam SCALED_WIDTH = RAW_WIDTH + GAIN_WIDTH;
-  localparam SUM_WIDTH = SCALED_WIDTH - ROUND_SHIFT;
   localparam KNEE_PRODUCT_WIDTH = RAW_WIDTH + SLOPE_WIDTH;
   localparam ELEMENT_WIDTH = ALPHA_WIDTH + VALUE_WIDTH;  // alpha of pair k - 1 and s of exposure k
   localparam [ALPHA_WIDTH-1:0] ALPHA_ONE = `CSW_HDR_ALPHA_ONE;
+  localparam [SCALED_WIDTH-1:0] HALF = 1 << (ROUND_SHIFT - 1);
 
   wire                             column_odd = in_column_odd ^ LANE[0];
 
@@ -70,7 +70,8 @@ module csw_hdr_merge_lane #(
       wire [RAW_WIDTH:0] level = {1'b0, raw} - {1'b0, black};
 
       reg [RAW_WIDTH-1:0] level_reg;
-      reg [SCALED_WIDTH-1:0] product_reg;
+      reg [SCALED_WIDTH-1:0] partial_sum_reg;
+      reg [SCALED_WIDTH-1:0] partial_carry_reg;
       reg [VALUE_WIDTH-1:0] sample_reg;
 
       always @(posedge clk) begin
@@ -79,28 +80,44 @@ module csw_hdr_merge_lane #(
         end
       end
 
+      // Gain multiply, carry-save
+      wire [SCALED_WIDTH-1:0] partial_sum;
+      wire [SCALED_WIDTH-1:0] partial_carry;
+
+      csw_hdr_merge_multiply #(
+          .A_WIDTH(GAIN_WIDTH),
+          .B_WIDTH(RAW_WIDTH),
+          .WIDTH(SCALED_WIDTH),
+          .SIGNED_A(0)
+      ) u_gain_multiply (
+          .a(gain[exposure*GAIN_WIDTH+:GAIN_WIDTH]),
+          .b(level_reg),
+          .sum(partial_sum),
+          .carry(partial_carry)
+      );
+
       always @(posedge clk) begin
         if (advance) begin
-          product_reg <= level_reg * gain[exposure*GAIN_WIDTH+:GAIN_WIDTH];
+          partial_sum_reg   <= partial_sum;
+          partial_carry_reg <= partial_carry;
         end
       end
 
-      // Rounding adds bit 7 into the bits above it.
-      wire [SUM_WIDTH-1:0] sum = product_reg[SCALED_WIDTH-1:ROUND_SHIFT] +
-          {{(SUM_WIDTH - 1) {1'b0}}, product_reg[ROUND_SHIFT-1]};
-      wire sum_over = |sum[SUM_WIDTH-1:VALUE_WIDTH];
+      // Product and rounding in one add
+      wire [SCALED_WIDTH-1:0] scaled = partial_sum_reg + partial_carry_reg + HALF;
+      wire scaled_over = |scaled[SCALED_WIDTH-1:ROUND_SHIFT+VALUE_WIDTH];
 
       always @(posedge clk) begin
         if (advance) begin
-          sample_reg <= sum_over ? {VALUE_WIDTH{1'b1}} : sum[VALUE_WIDTH-1:0];
+          sample_reg <= scaled_over ? {VALUE_WIDTH{1'b1}} : scaled[ROUND_SHIFT+:VALUE_WIDTH];
         end
       end
 
       assign sample[exposure*VALUE_WIDTH+:VALUE_WIDTH] = sample_reg;
-      assign overflow[exposure] = sum_over;
+      assign overflow[exposure] = scaled_over;
 
       // verilator lint_off UNUSEDSIGNAL
-      wire unused_product = &{1'b0, product_reg[ROUND_SHIFT-2:0]};
+      wire unused_scaled = &{1'b0, scaled[ROUND_SHIFT-1:0]};
       // verilator lint_on UNUSEDSIGNAL
     end
   endgenerate
@@ -112,7 +129,8 @@ module csw_hdr_merge_lane #(
       wire [RAW_WIDTH:0] excess = {1'b0, raw} - {1'b0, in_knee[pair*RAW_WIDTH+:RAW_WIDTH]};
 
       reg [RAW_WIDTH-1:0] excess_reg;
-      reg [KNEE_PRODUCT_WIDTH-1:0] product_reg;
+      reg [KNEE_PRODUCT_WIDTH-1:0] partial_sum_reg;
+      reg [KNEE_PRODUCT_WIDTH-1:0] partial_carry_reg;
       reg [ALPHA_WIDTH-1:0] alpha_reg;
 
       always @(posedge clk) begin
@@ -121,23 +139,42 @@ module csw_hdr_merge_lane #(
         end
       end
 
-      always @(posedge clk) begin
-        if (advance) begin
-          product_reg <= excess_reg * slope[pair*SLOPE_WIDTH+:SLOPE_WIDTH];
-        end
-      end
+      // Slope multiply, carry-save
+      wire [KNEE_PRODUCT_WIDTH-1:0] partial_sum;
+      wire [KNEE_PRODUCT_WIDTH-1:0] partial_carry;
+
+      csw_hdr_merge_multiply #(
+          .A_WIDTH(SLOPE_WIDTH),
+          .B_WIDTH(RAW_WIDTH),
+          .WIDTH(KNEE_PRODUCT_WIDTH),
+          .SIGNED_A(0)
+      ) u_slope_multiply (
+          .a(slope[pair*SLOPE_WIDTH+:SLOPE_WIDTH]),
+          .b(excess_reg),
+          .sum(partial_sum),
+          .carry(partial_carry)
+      );
 
       always @(posedge clk) begin
         if (advance) begin
-          alpha_reg <= (|product_reg[KNEE_PRODUCT_WIDTH-1:2*ROUND_SHIFT]) ? ALPHA_ONE :
-              {1'b0, product_reg[2*ROUND_SHIFT-1:ROUND_SHIFT]};
+          partial_sum_reg   <= partial_sum;
+          partial_carry_reg <= partial_carry;
+        end
+      end
+
+      wire [KNEE_PRODUCT_WIDTH-1:0] product = partial_sum_reg + partial_carry_reg;
+
+      always @(posedge clk) begin
+        if (advance) begin
+          alpha_reg <= (|product[KNEE_PRODUCT_WIDTH-1:2*ROUND_SHIFT]) ? ALPHA_ONE :
+              {1'b0, product[2*ROUND_SHIFT-1:ROUND_SHIFT]};
         end
       end
 
       assign alpha[pair*ALPHA_WIDTH+:ALPHA_WIDTH] = alpha_reg;
 
       // verilator lint_off UNUSEDSIGNAL
-      wire unused_product = &{1'b0, product_reg[ROUND_SHIFT-1:0]};
+      wire unused_product = &{1'b0, product[ROUND_SHIFT-1:0]};
       // verilator lint_on UNUSEDSIGNAL
     end
   endgenerate

@@ -59,9 +59,23 @@ module csw_hdr_merge_pair #(
 
   // GHOST TEST AND PRODUCT
   wire alpha_inside = (alpha_reg != {ALPHA_WIDTH{1'b0}}) && !alpha_reg[ALPHA_WIDTH-1];
-  wire signed [PRODUCT_WIDTH-1:0] product = $signed(diff_reg) * $signed({1'b0, alpha_reg});
+  wire [PRODUCT_WIDTH-1:0] partial_sum;
+  wire [PRODUCT_WIDTH-1:0] partial_carry;
 
-  reg [PRODUCT_WIDTH-1:0] product_reg;
+  csw_hdr_merge_multiply #(
+      .A_WIDTH(DIFF_WIDTH),
+      .B_WIDTH(ALPHA_WIDTH),
+      .WIDTH(PRODUCT_WIDTH),
+      .SIGNED_A(1)
+  ) u_blend_multiply (
+      .a(diff_reg),
+      .b(alpha_reg),
+      .sum(partial_sum),
+      .carry(partial_carry)
+  );
+
+  reg [PRODUCT_WIDTH-1:0] partial_sum_reg;
+  reg [PRODUCT_WIDTH-1:0] partial_carry_reg;
   reg ghost_reg;
   reg [VALUE_WIDTH-1:0] product_acc_reg;
   reg [VALUE_WIDTH-1:0] product_sample_reg;
@@ -69,7 +83,8 @@ module csw_hdr_merge_pair #(
 
   always @(posedge clk) begin
     if (advance) begin
-      product_reg <= product;
+      partial_sum_reg <= partial_sum;
+      partial_carry_reg <= partial_carry;
       ghost_reg <= alpha_inside && ({1'b0, distance_reg} > threshold_reg);
       product_acc_reg <= diff_acc_reg;
       product_sample_reg <= diff_sample_reg;
@@ -78,10 +93,11 @@ module csw_hdr_merge_pair #(
   end
 
   // ROUNDING
-  // acc + ((product + 128) >> 8) is taken as one add of acc * 256 + 128 and the product.
+  // acc + ((product + 128) >> 8) is taken as one add of acc * 256 + 128 and both
+  // carry-save words of the product.
   wire [PRODUCT_WIDTH-1:0] rounded = {
     {(PRODUCT_WIDTH - VALUE_WIDTH - ROUND_SHIFT) {1'b0}}, product_acc_reg, HALF
-  } + product_reg;
+  } + partial_sum_reg + partial_carry_reg;
   wire ghost = active && ghost_reg;
   wire keep = !active || (ghost_reg && !policy);
 
