@@ -204,7 +204,8 @@ package csw_axi_memory_pkg;
 
     function new(virtual csw_axi_if vif, csw_sparse_memory memory = null);
       this.vif = vif;
-      this.memory = (memory == null) ? new() : memory;
+      if (memory == null) this.memory = new();
+      else this.memory = memory;
     endfunction
 
     function void add_observer(csw_axi_observer observer);

@@ -628,7 +628,7 @@ package csw_hdr_tb_pkg;
     csw_hdr_image image;
     csw_hdr_coverage coverage;
     csw_hdr_scoreboard scoreboard;
-    semaphore bus;
+    bit bus_busy = 0;  // one register access at a time
     csw_hdr_params sets[PARAM_SETS];
     bit [31:0] staged[int];
 
@@ -664,7 +664,6 @@ package csw_hdr_tb_pkg;
       coverage = new();
       scoreboard = new(coverage, axi);
       axi.add_observer(scoreboard);
-      bus = new(1);
       forget_state();
       apply_channels();
     endfunction
@@ -757,17 +756,26 @@ package csw_hdr_tb_pkg;
     endfunction
 
     // REGISTER ACCESS
+    task bus_get();
+      while (bus_busy) @(posedge axil_vif.clk);
+      bus_busy = 1;
+    endtask
+
+    function void bus_put();
+      bus_busy = 0;
+    endfunction
+
     task write_register(int address, bit [31:0] data, output bit [1:0] response,
                         input bit [3:0] strobe = 4'hF);
-      bus.get(1);
+      bus_get();
       registers.write(address, data, strobe, response);
-      bus.put(1);
+      bus_put();
     endtask
 
     task read_register(int address, output bit [31:0] data, output bit [1:0] response);
-      bus.get(1);
+      bus_get();
       registers.read(address, data, response);
-      bus.put(1);
+      bus_put();
     endtask
 
     task write_okay(int address, bit [31:0] data);

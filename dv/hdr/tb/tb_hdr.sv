@@ -137,7 +137,7 @@ module tb_hdr;
     env.popping = 0;
     env.irq_done_only = 0;
     while (env.pop_busy) @(posedge clk);
-    env.bus.get(1);
+    env.bus_get();
     @(posedge clk);
     rst_n <= 0;
     @(posedge clk);
@@ -159,7 +159,7 @@ module tb_hdr;
     env.axi.set_ready(100, 0, 100, 100, 0);
     rst_n <= 1;
     release_cycle = cycles + 1;
-    env.bus.put(1);
+    env.bus_put();
   endtask
 
   // A write and a read in the first cycle after reset, reset values, then good jobs
