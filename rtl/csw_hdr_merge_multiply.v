@@ -15,10 +15,10 @@ module csw_hdr_merge_multiply #(
   function integer rows_after;
     input integer rows;
     input integer levels;
-    integer level;
+    integer step;
     begin
       rows_after = rows;
-      for (level = 0; level < levels; level = level + 1) begin
+      for (step = 0; step < levels; step = step + 1) begin
         if (rows_after > 2) begin
           rows_after = 2 * (rows_after / 3) + rows_after % 3;
         end
@@ -28,12 +28,12 @@ module csw_hdr_merge_multiply #(
 
   function integer level_count;
     input integer rows;
-    integer level;
+    integer step;
     begin
       level_count = 0;
-      for (level = 0; level < rows; level = level + 1) begin
-        if (rows_after(rows, level) > 2) begin
-          level_count = level + 1;
+      for (step = 0; step < rows; step = step + 1) begin
+        if (rows_after(rows, step) > 2) begin
+          level_count = step + 1;
         end
       end
     end
