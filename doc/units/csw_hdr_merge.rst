@@ -7,11 +7,13 @@ HDR interface specification, section Merge, bit for bit. It is a pipeline of
 ``LANES`` identical lanes with no state across groups, so every group is
 merged on its own and the unit takes one group a cycle.
 
-The unit is three modules. ``csw_hdr_merge`` holds the stall control, the
+The unit is four modules. ``csw_hdr_merge`` holds the stall control, the
 context pipeline, the parameter selection and the output skid buffer.
 ``csw_hdr_merge_lane`` linearizes the exposures of one pixel and forms the
 knee factors, and ``csw_hdr_merge_pair`` blends one exposure pair. Each lane
-holds ``EXPOSURES - 1`` pair instances in a chain.
+holds ``EXPOSURES - 1`` pair instances in a chain. ``csw_hdr_merge_multiply``
+is the carry-save multiplier that the lane and the pair use for all their
+products.
 
 Ports
 -----
@@ -39,17 +41,23 @@ Pipeline
 
 A group spends twelve stages in the lanes and then enters a two-entry skid
 buffer, whose head drives ``mrg_*``. Each stage holds at most one multiply or
-one add of 24 bits or more.
+one add of 24 bits or more. A multiply ends its stage in carry-save form, as
+two words whose sum is the product, and the add that resolves it is made in
+the next stage together with the rounding constant or the accumulator.
 
 ========  ============================================================================
 Stage     Work
 ========  ============================================================================
-1         black level subtract with the floor at 0, knee subtract, saturation compare
-2         gain multiply (16 x 20), slope multiply (16 x 16)
-3         rounding increment and clamp to 24 bits, alpha clamp to 256, clipped flag
+1         black level subtract with the floor at 0, knee subtract, saturation
+          compare, gain and slope select
+2         gain multiply (16 x 20) and slope multiply (16 x 16) to carry-save words
+3         gain product add with rounding and clamp to 24 bits, slope product add
+          and alpha clamp to 256, clipped flag, ``BASE`` and ``SHIFT`` select of
+          pair 0
 4         pair 0: difference both ways, threshold ``BASE + (s >> SHIFT)``
-5         pair 0: ghost compare, blend multiply (25 x 9 signed)
-6         pair 0: rounding add, ghost and pass-through select
+5         pair 0: ghost compare, blend multiply (25 x 9 signed) to carry-save words
+6         pair 0: rounding add, ghost and pass-through select, ``BASE`` and
+          ``SHIFT`` select of pair 1
 7 to 9    pair 1, as 4 to 6
 10 to 12  pair 2, as 4 to 6
 skid      output register
@@ -62,11 +70,16 @@ consecutive cycles (1.000 groups a cycle).
 
 Some points of the arithmetic that are not obvious from the specification:
 
-* The rounding of the gain product adds bit 7 of the product into bits 35 to
-  8, which is ``(d * GAIN + 128) >> 8`` without a 36-bit add.
-* The blend takes ``acc * 256 + 128 + alpha * (s - acc)`` as one 35-bit add
-  and keeps bits 31 to 8. This equals ``acc + ((alpha * (s - acc) + 128) >> 8)``
-  with the arithmetic shift, and the result always lies in 24 bits.
+* The gain product is resolved by one 36-bit add of its two carry-save
+  words and 128, of which bits 35 to 8 are ``(d * GAIN + 128) >> 8``.
+* The blend takes ``acc * 256 + 128`` and the two carry-save words of
+  ``alpha * (s - acc)`` as one 35-bit add and keeps bits 31 to 8. This equals
+  ``acc + ((alpha * (s - acc) + 128) >> 8)`` with the arithmetic shift, and
+  the result always lies in 24 bits.
+* ``csw_hdr_merge_multiply`` forms one row per bit of the narrower operand
+  and reduces the rows with 3:2 compressors, 16 rows in six levels and 9 rows
+  in four. The rows of the blend hold ``s - acc`` sign extended to 35 bits and
+  are summed modulo 2^35, which is exact because the product fits in 35 bits.
 * The product ``alpha * (s - acc)`` is formed before the ghost test is known.
   A ghost then selects ``s`` (policy 1) or ``acc`` (policy 0) after the add,
   which is what an alpha of 256 or 0 gives exactly.
@@ -82,9 +95,13 @@ The groups of two jobs, and so of two parameter sets, can be in the pipeline
 at once. Every group therefore carries its set index, and each stage that
 needs parameters selects them with the index of the group it is working on:
 
-* stage 1 (from the port): black levels, knees and the saturation level,
-* stage 2: gains and slopes,
-* the first stage of each pair: that pair's ``BASE`` and ``SHIFT``.
+* stage 1, from the port: black levels, knees and the saturation level, and
+  the gains and slopes, which are registered for stage 2,
+* the stage before each pair: that pair's ``BASE`` and ``SHIFT``, registered
+  for the first stage of the pair.
+
+Every select that feeds a multiply or the threshold add is made one stage
+early, so the set multiplexer is never in series with them.
 
 E and the ghost policy are read from the group's context at the last stage
 of each pair. A set does not change while a job that names it is pushed and
@@ -128,8 +145,8 @@ Reset
 -----
 
 The valid bits of the twelve stages and of the skid buffer are reset. The
-stage data and the set pipeline are not, because nothing uses them without a
-valid bit. ``grp_ready`` and ``mrg_valid`` are gated with ``rst_n``, so both
+stage data, the registered parameters and the set pipeline are not, because
+nothing uses them without a valid bit. ``grp_ready`` and ``mrg_valid`` are gated with ``rst_n``, so both
 are low in every cycle in which ``rst_n`` is low, and a group offered in the
 first cycle after reset is taken at the first edge that samples ``rst_n``
 high.
@@ -194,6 +211,12 @@ Test                        Content
                             after each reset
 ==========================  ===========================================================
 
+Two faults were planted in copies of the RTL and run with
+``hdr-merge-random``: a 3:2 compressor whose carry drops one of its three
+terms, and the ``BASE`` and ``SHIFT`` select of every pair made for the group
+one stage later. The test failed on both with ``CSW_ERROR`` lines for wrong
+merged values and ghost bits.
+
 In ``make test-hdr-merge-random`` the model counted 1,965 ghosts kept on the
 longer exposure, 2,165 taken from the shorter one, 259 differences within one
 LSB of the threshold, 3,430 clamped scaled values and 1,363 pixels clipped by
@@ -203,10 +226,21 @@ Timing
 ------
 
 ``make synth SYNTH_UNITS=csw_hdr_merge SYNTH_BUILDS=hdr`` on the RTL of commit
-``6a4a50b`` gave 128,987 cells, 15,046 of them registers, and a worst setup
-slack of 693 ps at 2,604 ps before placement. The worst paths start at
-``param_sets``, which carries 30% of the period as input delay, and run
-through the set select into the threshold add of pair 0 or the slope
-multiply. The longest path between registers, from the set index of stage 1
-through the gain select and the 16 x 20 multiply, was estimated at 1,130 ps.
-The unit has not been laid out, and no equivalence check has been run on it.
+``f78ab68`` gave 111,991 cells, 17,453 of them registers, and a worst setup
+slack of 105 ps at 2,604 ps before placement. All of the 200 worst endpoints
+start at ``grp_set`` or ``param_sets``, which carry 30% of the period as input
+delay. The worst runs from ``grp_set`` through the set select and the black
+level subtract into stage 1.
+
+In ``make synth-hdr`` on commit ``94a91df`` the worst path of the merge had a
+slack of 250 ps. It starts at the group output register of csw_hdr_fetch and
+ends in stage 1. No register of the multiplies or of the adds that resolve
+them was among the 200 worst endpoints of that run, the last of which had
+306 ps. On commit ``1f733a0``, with whole 16 x 20 multiplies in stage 2,
+the same target had missed by 221 ps, because synthesis built the final add
+of each product as a ripple chain about 25 full adders long. The carry-save words cost about 2,400
+registers in the unit.
+
+The unit has not been laid out. No equivalence check of the carry-save
+multiplies against the earlier RTL has been run. They rest on the unit tests
+and the two planted faults above.
