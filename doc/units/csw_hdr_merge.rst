@@ -209,13 +209,18 @@ Test                        Content
 ``hdr-merge-reset``         random jobs with reset for 1 to 5 cycles six times in
                             mid-traffic, and a group offered in the first cycle
                             after each reset
+``hdr-merge-multiply``      ``csw_hdr_merge_multiply`` alone in the gain, slope and
+                            blend shapes, 1,000 vectors that cross single bits, all
+                            ones and their neighbours, then 199,000 random ones,
+                            each sum of the two words against the plain product
 ==========================  ===========================================================
 
 Two faults were planted in copies of the RTL and run with
 ``hdr-merge-random``: a 3:2 compressor whose carry drops one of its three
 terms, and the ``BASE`` and ``SHIFT`` select of every pair made for the group
 one stage later. The test failed on both with ``CSW_ERROR`` lines for wrong
-merged values and ghost bits.
+merged values and ghost bits. ``hdr-merge-multiply`` failed on the first and
+on blend rows that were not sign extended.
 
 In ``make test-hdr-merge-random`` the model counted 1,965 ghosts kept on the
 longer exposure, 2,165 taken from the shorter one, 259 differences within one

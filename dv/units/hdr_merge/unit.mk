@@ -21,3 +21,11 @@ TESTS += $(HDR_MERGE_TESTS)
 $(addprefix test-,$(HDR_MERGE_TESTS)): test-hdr-merge-%:
 	@dv/scripts/run_sim.sh hdr-merge-$* $(LOG_DIR) $(HDR_MERGE_SEED_$*) tb $(HDR_MERGE_FILES) \
 	  $(HDR_MERGE_MODE_$*) $(call sim_random_init,$(HDR_MERGE_SEED_$*),csw_hdr_merge)
+
+# The carry-save multiplier alone, in the three shapes the merge builds, against
+# the plain product
+HDR_MERGE_MULTIPLY_FILES := rtl/csw_hdr_merge_multiply.v dv/units/hdr_merge/tb_hdr_merge_multiply.sv
+TESTS += hdr-merge-multiply
+
+test-hdr-merge-multiply:
+	@dv/scripts/run_sim.sh hdr-merge-multiply $(LOG_DIR) 65 tb $(HDR_MERGE_MULTIPLY_FILES)
