@@ -23,6 +23,11 @@ change at its ports. The whole-design synthesis and the csw_private unit
 synthesis and layouts were repeated on that commit. The gate-level runs
 were not.
 
+csw_bins then split the add of its side bins into carry-select parts, as its
+bank add already was (commit ``557be14``), again with no change at its
+ports. The whole-design synthesis and the csw_bins unit synthesis and
+layouts were repeated on that commit. The gate-level runs were not.
+
 Constraints
 -----------
 
@@ -119,16 +124,65 @@ Run                              Worst slack  Cells    Macros
 ``csw_private.small``            858.6        33,251   0
 ``csw_conflict.large``           1,037.0      83,690   0
 ``csw_conflict.small``           1,140.6      17,611   0
-``csw_bins.large``               1,250.1      25,833   64
-``csw_bins.small``               1,314.6      12,985   16
-``csw_bins.large_4_banks``       1,470.0      8,560    16
+``csw_bins.large``               1,218.1      28,526   64
+``csw_bins.small``               1,244.3      13,235   16
+``csw_bins.large_4_banks``       1,196.3      8,849    16
 ``csw_bins_bank.large_bank``     1,379.9      2,067    4
 ``csw_out.large``                633.9        41,345   0
 ``csw_out.small``                1,185.9      17,746   0
 ===============================  ===========  =======  ======
 
+The three csw_bins rows come from commit ``557be14``, after the side bin
+split, in a clean copy: ``csw_bins.large`` and ``csw_bins.small`` from
+``make synth SYNTH_UNITS=csw_bins``, and ``csw_bins.large_4_banks`` from the
+synthesis step of ``make pnr``. On commit ``84abbf8`` they gave 1,250.1 ps
+and 25,833 cells, 1,314.6 ps and 12,985 cells, and 1,470.0 ps and 8,560
+cells. The unit's worst paths now run from the ``side_weight`` port into
+the carried weight registers of the split, under the 30% input budget.
+
 Whole design
 ------------
+
+On commit ``557be14``, which split the side bin add of csw_bins, both builds
+meet 2,604 ps at the slow corner, before any buffering by the layout, but
+the small build misses the aim of 150 ps. Each pair of rows comes from one
+call of ``make synth`` in a clean copy of its commit. Commit ``1864964``,
+the next one, changed only a document of the HDR block and gave the same
+netlist figures.
+
+=======  ======  ===========  ==============  =======  ======
+Commit   Build   Worst slack  Total negative  Cells    Macros
+=======  ======  ===========  ==============  =======  ======
+557be14  large   1,054.0      0               233,659  80
+557be14  small   64.4         0               111,941  16
+1864964  large   1,054.0      0               233,659  80
+1864964  small   64.4         0               111,941  16
+=======  ======  ===========  ==============  =======  ======
+
+No side bin path is left among the 200 worst endpoints of either build
+(all above 223.3 ps in the small build). The large build's worst path still
+starts at ``m_axi_awready`` and ends in the write response FIFO of csw_out,
+now through 10 cells and with 202.5 ps more slack than on ``596330b``, so
+csw_out was left as it is. The worst small path of each unit (from
+``endpoints.rpt``):
+
+============  ==========================  ===============================  ===========
+Unit          From                        To                               Worst slack
+============  ==========================  ===============================  ===========
+csw_fetch     ``u_align.ptr_reg``         ``u_align.pixels_left_reg``      64.4
+csw_private   a lane's ``half2_reg``      the lane's ``value3_reg``        174.7
+csw_regs      ``u_check.pass_reg``        ``u_check.tiles_reg``            176.2
+csw_bins      ``add_take_ram_reg``        ``add_take_limit_reg``           222.6
+============  ==========================  ===============================  ===========
+
+The small build's margin is now lost in csw_fetch, which has not changed
+since the release. Its worst path runs through 24 cells, and about 1,130 ps
+of its 2,489 ps arrival go into five nets of 25 to 79 loads that synthesis
+left unbuffered, the first of them ``u_align.ptr_reg[2]`` itself with 76
+loads. The same path kept 234.6 ps on ``af8a5f3`` and was not among the 200
+worst endpoints on ``596330b``. The aim of 150 ps on two consecutive commits
+is therefore still not met, with 64.4 ps after the split. The fan-out of
+the align stage's pointer is the next path to look at.
 
 On commit ``af8a5f3`` both builds meet 2,604 ps at the slow corner, before
 any buffering by the layout. Both rows come from one call of ``make synth``.
@@ -182,6 +236,8 @@ write response FIFO of csw_out through nets of 70 and 91 loads that it left
 unbuffered. The margin that ``af8a5f3`` gave the small build did not survive
 an unrelated change, so the side bin accumulate needs the same split as the
 bank accumulate before the small build has a margin that holds.
+On commit ``2e3a09e``, the last before the split,
+``make synth SYNTH_BUILDS=small`` gave the same 6.2 ps and 111,331 cells.
 
 On commit ``84abbf8`` the small build missed the clock by 71.2 ps
 (total -2,537.7 ps, 111,352 cells), which failed ``make synth``. 69 of its
@@ -287,7 +343,9 @@ csw_private   small  652.39    74.86    836.99    14.39
 ============  =====  ========  =======  ========  =======
 
 BC hold slack stays below the 20 ps repair margin in every unit, between
-8.53 and 19.30 ps. It is positive everywhere.
+8.53 and 19.30 ps. It is positive everywhere. After the side bin split
+(commit ``557be14``), the 4-bank csw_bins unit gave 5.81 ps, the least of
+any run so far.
 
 Before the large csw_private passed, its register files were placed in
 four other ways:
@@ -349,17 +407,23 @@ unit of 4 banks with the large build's bank size, lanes and bus width
 Run                             Files  WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
 ==============================  =====  ========  =======  ========  =======  =====  ========  ===========
 ``csw_bins_bank.large_bank``    4      1,059.33  80.60    1,427.81  18.67    0      0         proved
-``csw_bins.large_4_banks``      16     1,121.70  56.47    1,477.56  8.53     0      0         proved
-``csw_bins.small``              16     996.15    62.92    1,407.56  9.67     0      0         proved
-``csw_bins.large``              64     --        --       --        --       1,724  --        not run
+``csw_bins.large_4_banks``      16     1,122.98  44.26    1,482.45  5.81     0      0         proved
+``csw_bins.small``              16     949.33    73.55    1,366.99  13.28    0      0         proved
+``csw_bins.large``              64     --        --       --        --       1,924  --        not run
 ==============================  =====  ========  =======  ========  =======  =====  ========  ===========
 
-Slack is in ps. The first three rows come from ``make pnr`` on commit
-``84abbf8``, as above. The full unit was measured by
-``make pnr-csw_bins.large`` on commit ``84abbf8``, with the same count as on
-commits ``f779fdb`` and ``9b7a6eb``. It stops before sign-off
-timing, because extraction refuses a layout with shorts (33 of its
-violations).
+Slack is in ps. The first row comes from ``make pnr`` on commit
+``84abbf8``, as above. The next two come from
+``make pnr PNR_RUNS="csw_bins.small csw_bins.large_4_banks"`` on commit
+``557be14``, after the side bin split, in a clean copy with two runs at once
+and two cores each, and both passed. On commit ``84abbf8`` they gave
+1,121.70, 56.47, 1,477.56 and 8.53 ps (4 banks) and 996.15, 62.92, 1,407.56
+and 9.67 ps (small). The full unit was measured by
+``make pnr PNR_RUNS=csw_bins.large`` on commit ``557be14``, with 51 shorts
+among its violations. On commit ``84abbf8`` it left 1,724 violations, 33 of
+them shorts, the same count as on commits ``f779fdb`` and ``9b7a6eb``. It
+stops before sign-off timing, because extraction refuses a layout with
+shorts.
 
 We looked for the cause at the smallest size first. The bank alone, placed
 by the macro placer, routes clean, but the 4-bank unit shows the faults of

@@ -61,8 +61,9 @@ Parameter           Default                Use
 ==================  =====================  =======================================
 
 ``csw_bins_bank`` takes ``BIN_WIDTH`` and the weight width
-(``WEIGHT_WIDTH``, set to ``MERGE_WIDTH``) from csw_bins. The split add needs
-a weight wider than ``BIN_WIDTH / 3`` bits and at most ``BIN_WIDTH`` bits wide.
+(``WEIGHT_WIDTH``, set to ``MERGE_WIDTH``) from csw_bins. The split adds of
+the banks and the side bins need a weight wider than ``BIN_WIDTH / 3`` bits
+and at most ``BIN_WIDTH`` bits wide.
 
 Accumulation pipeline
 ---------------------
@@ -117,8 +118,16 @@ Side bins
 
 The underflow and overflow bins of both sets are flops. A side update is
 registered on arrival and added with the same clamp in the next cycle, so
-it is held in the bin from cycle 2, well before its job's marker can retire. Side updates before ``init_done`` are not allowed
-because they have no ready.
+it is held in the bin from cycle 2, well before its job's marker can retire.
+Side updates before ``init_done`` are not allowed because they have no ready.
+
+We split the 49-bit add of each side bin as in the banks, into parts of 16,
+16 and 17 bits, because the bin and its clamp form a one-cycle loop. The
+middle and high parts of the weight plus one are formed from the
+``side_weight`` port as the weight is registered. The add cycle then holds a
+16-bit add, two carry selects, the clamp compare and the clamp select. The
+bin holds the clamped value in every cycle, as before the split, and at its
+ports the unit behaves cycle for cycle as before (see Verification).
 
 Drain and set flags
 -------------------
@@ -155,6 +164,36 @@ the large build, 128 in the small). The side bins are held at 0 until then.
 ``bank_ready`` stays low during init, so an entry offered early is taken in
 the first cycle of ``init_done``.
 
+Synthesis
+---------
+
+Before the side bin split, the side bin add was the worst path of the small
+build (``side_weight_reg`` to a side bin's ``value_reg``, 6.2 ps of slack in
+``make synth`` on commits ``596330b`` and ``2e3a09e``). After it, no side bin
+path is among the 200 worst endpoints of either build. The worst path of
+csw_bins in the small build is then the bank's operand select
+(``add_take_ram_reg`` to ``add_take_limit_reg``, 222.6 ps), and the small
+build's worst path lies in csw_fetch. The synthesis and timing notes (Whole
+design) give the paths of every build.
+
+==============  =======  ===========  =======  ======
+Build           Commit   Worst slack  Cells    Macros
+==============  =======  ===========  =======  ======
+large           557be14  1,054.0      233,659  80
+small           557be14  64.4         111,941  16
+large           1864964  1,054.0      233,659  80
+small           1864964  64.4         111,941  16
+==============  =======  ===========  =======  ======
+
+Each row is the whole design from ``make synth`` in a clean copy of its
+commit, with slack in ps at the slow corner. The unit alone
+(``make synth SYNTH_UNITS=csw_bins`` on commit ``557be14``) meets the clock
+by 1,218.1 ps with 28,526 cells and 64 macros (large) and by 1,244.3 ps with
+13,235 cells and 16 macros (small). Its worst paths now run from the
+``side_weight`` port into the carried weight registers under the 30% input
+budget of the SDC. In the whole design that port comes straight from a
+register of csw_conflict.
+
 Layout
 ------
 
@@ -171,8 +210,10 @@ The small unit, the bank alone and a unit of 4 banks of the large bank size
 route with no router violation and meet timing at both corners. The full
 large unit (64 files) leaves 1,724 router violations at the pin edges
 (``make pnr-csw_bins.large`` on commit ``9b7a6eb``), so the unit is signed
-off at the reduced sizes. The synthesis and timing notes (Layout, Shared
-bins) give every run.
+off at the reduced sizes. After the side bin split (commit ``557be14``) the
+small unit and the unit of 4 banks were laid out again and passed, and the
+full large unit stopped as before, with 1,924 router violations. The
+synthesis and timing notes (Layout, Shared bins) give every run.
 
 Verification
 ------------
@@ -201,3 +242,36 @@ The bound checker (``csw_bins_checker``) asserts the bank handshakes, that
 nothing enters a drained set, readout only of a drained set with data
 exactly three cycles later, held set flags until release, and release
 clearing them.
+
+Equivalence of the side bin split
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make bins-equiv`` synthesizes csw_bins of commit ``2e3a09e``, the last
+before the split, with the parameters of each build, and proves the current
+RTL equal to that netlist at the unit's ports. Both designs are held in reset
+for two cycles first. Registers are matched freely, not one to one, because
+the split adds the carried weight registers, and the register files are
+compared at their pins.
+
+=====  =======================  =====  =======
+Build  Result                   Time   Budget
+=====  =======================  =====  =======
+large  proved equal             128 s  3,600 s
+small  proved equal             83 s   3,600 s
+=====  =======================  =====  =======
+
+Both runs are on the RTL of commit ``557be14``. On the same RTL all ten unit
+tests, the formal tasks ``csw_bins.prove``, ``csw_bins.reach``,
+``csw_joint.sums`` and ``csw_joint.reach``, the two harness simulations
+(``formal-sim-bins``, ``formal-sim-joint``) and the 72 top-level tests of
+both builds were run. All passed but ``top-small-measure-spectral``, which
+fails as listed in the known issues with its completion latency (453 cycles
+against 400), a limit unrelated to the bins. Of the four mutant rows of
+csw_bins and csw_bins_bank, M14 and M33 were killed by ``bins-random-large``
+and M16 and M17 survived and remain waived. The rows ran on the same RTL in
+the working tree, because the mutant runner reads every block first and the
+HDR block did not yet read on commit ``557be14``. No row covers the side bin add
+itself. Three faults planted by hand in a copy (the middle carry, the
+carried high weight and the middle carry select) were each caught by
+``bins-random-large`` through its side bin readout checks, but they are not
+rows of the table.
