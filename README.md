@@ -88,25 +88,25 @@ job with every private entry dirty. A job that writes more output beats is
 bounded by the same section at 80 cycles plus its output beats plus the write
 response latency, which the last row checks.
 
-Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth` on commit
-`596330b`, details in `doc/synthesis.rst`):
+Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth` on commits
+`557be14` and `1864964`, the same figures on both, details in
+`doc/synthesis.rst`):
 
 | Build | Worst slack | Cells | Macros |
 |---|---|---|---|
-| large | +851.5 ps | 245,653 | 80 `fakeregfile_128x64` |
-| small | +6.2 ps | 111,331 | 16 `fakeregfile_128x64` |
+| large | +1,054.0 ps | 233,659 | 80 `fakeregfile_128x64` |
+| small | +64.4 ps | 111,941 | 16 `fakeregfile_128x64` |
 
-The private lane now makes its forwarding compares one stage ahead of its
-add, so only registered selects stand in front of the add (commit `af8a5f3`,
-proved equal to the old lane cycle for cycle). On that commit `make synth`
-gave +222.8 ps (small) and +1,081.8 ps (large), against +70.3 ps and
-+1,000.8 ps on `48518f1`. After the register unit's move to `rtl/common`
-the small build's margin was lost again in synthesis, although csw_bins did
-not change: its worst path on `596330b` is the side bin accumulate of
-csw_bins, a one-cycle 49-bit add and clamp that synthesis built as a chain
-of full adders. The large build's worst path is an input path from
-`m_axi_awready` through two nets of 70 and 91 loads that synthesis left
-unbuffered. Both are in the known issues.
+The private lane makes its forwarding compares one stage ahead of its add
+(commit `af8a5f3`), and the side bins of csw_bins split their 49-bit add
+into carry-select parts as the banks do (commit `557be14`, proved equal to
+the unit before the split by `make bins-equiv`). Neither change alters
+behaviour at the units' ports. After the split no side bin path is among
+the 200 worst endpoints. The small build's worst path is now in csw_fetch
+(`u_align.ptr_reg` to `u_align.pixels_left_reg`, through nets of 25 to 79
+loads that synthesis left unbuffered). The large build's worst path is still
+the input path from `m_axi_awready` into the write response FIFO of
+csw_out. The small build's margin is in the known issues.
 
 Layout (`make pnr`, details and every figure in `doc/synthesis.rst`) runs
 unit by unit, because each build is far past 40,000 cells. Each unit is
@@ -119,9 +119,10 @@ both corners and are proved equal to their RTL. The units changed since were
 laid out again and passed the same way: csw_private of both builds on
 `af8a5f3` (`make pnr PNR_RUNS="csw_private.large csw_private.small"`) and
 csw_regs of both builds on `1241bad`, after the move of its slave to
-`rtl/common`. The least setup slack is 319.4 ps at WC (large csw_private,
-`af8a5f3`) and the least hold slack 8.5 ps at BC (csw_bins of 4 banks at the
-large bank size, `84abbf8`).
+`rtl/common`. csw_bins of the small build and of 4 banks were laid out
+again on `557be14` after the side bin split and passed. The least setup
+slack is 319.4 ps at WC (large csw_private, `af8a5f3`) and the least hold
+slack 5.8 ps at BC (csw_bins of 4 banks at the large bank size, `557be14`).
 
 Gate level (`make gls` and `make gls-equiv` on commit `48518f1`): the
 `mixed` test (20 jobs on both paths and both modes) passed on both netlists
@@ -238,18 +239,19 @@ error they print holds the text given in that list.
   flush) are hit only in the unit tests.
 - Whole-design synthesis of the small build moves by 100 ps and more from
   one build to the next. It failed by 71.2 ps on commit `84abbf8`, met the
-  clock by 70.3 ps on `48518f1` and by 222.8 ps on `af8a5f3` after the
-  private lane's change, and by only 6.2 ps on `596330b` (`make synth`),
-  where the side bin accumulate of csw_bins, unchanged RTL, was built as a
-  ripple chain. The aim of 150 ps on two consecutive commits is not met. The
-  side bin accumulate is the next path to split, as the bank accumulate
-  already is. Each unit alone keeps 770 ps of slack or more, and layout runs
+  clock by 70.3 ps on `48518f1`, by 222.8 ps on `af8a5f3` and by 6.2 ps on
+  `596330b`, where the side bin add of csw_bins was the worst path. After
+  that add was split, `make synth` gave 64.4 ps on `557be14` and on the next
+  commit `1864964`. The aim of 150 ps on two consecutive commits is not met
+  after two attempts in the RTL; the best figure is the 222.8 ps of
+  `af8a5f3`. The worst path is now in csw_fetch (`u_align.ptr_reg` to
+  `u_align.pixels_left_reg`, unchanged RTL, through unbuffered nets of up to
+  79 loads). Each unit alone keeps 770 ps of slack or more, and layout runs
   unit by unit, so no whole-design path is timed after placement.
-- The large build's whole-design slack fell to +851.5 ps on `596330b`
-  (+1,000.8 ps on `48518f1`). The worst path is an input path from
-  `m_axi_awready` to the write response FIFO of csw_out through nets of 70
-  and 91 loads that synthesis did not buffer. csw_out alone meets the clock
-  in layout with 351.0 ps at WC.
+- The large build's worst whole-design path is an input path from
+  `m_axi_awready` to the write response FIFO of csw_out (+851.5 ps on
+  `596330b`, +1,054.0 ps on `557be14` with csw_out unchanged). csw_out alone
+  meets the clock in layout with 351.0 ps at WC.
 - The register unit's equivalence after its slave moved to `rtl/common` was
   shown by the open equivalence flow (`make regs-seq-equiv`, Yosys and ABC,
   large in 1,055 s and small in 1,043 s on `622dc0c`), which starts both
@@ -262,8 +264,8 @@ error they print holds the text given in that list.
   `measure-direct`, run once on commit `914bed9` and not in the suite) took
   at most 69 cycles over the output beats and write latency.
 - The BC hold slack of every layout run is positive but under the 20 ps
-  margin that the hold repair aims for (8.5 to 19.3 ps, `make pnr`, commits
-  `84abbf8` and `48518f1`).
+  margin that the hold repair aims for (5.8 to 19.3 ps, `make pnr`, commits
+  `84abbf8`, `48518f1` and `557be14`).
 - The layout check reads the worst slack of each corner, and does not check
   that the corner timed any path. A run whose constraints time nothing would
   show a large positive slack.
@@ -558,6 +560,7 @@ Outside CI:
 | `make gls` | each HIST build and `csw_ccl` synthesized whole, then top-level tests and a start from unknown state on each netlist (`GLS_BLOCKS=hist` or `ccl` for one block) |
 | `make gls-equiv` | the whole synthesized HIST builds and `csw_ccl` proved equal to their RTL |
 | `make regs-equiv` | the CCL register unit proved equal to that of the base commit it names by the equivalence checker |
+| `make bins-equiv` | the shared bin unit of both builds proved equal to that of the base commit it names by the equivalence checker |
 | `make regs-seq-equiv` | the HIST register unit of both builds proved equal to that of the base commit by the open equivalence flow |
 | `make formal-extra` | proofs that do not finish within the time-out of `make formal` |
 | `make regress` | the random HIST top-level tests over many seeds (`SEEDS`, `SEED_START`, `REGRESS_TESTS`) |
