@@ -753,6 +753,12 @@ package csw_hdr_tb_pkg;
         axi.set_fixed_latency(read_latency, write_latency);
         axi.set_ready(100, 0, 100, 100, 0);
       end
+      if (scoreboard.verbose) begin
+        $display("CSW_INFO channels at %0d: read latency %0d to %0d, write %0d to %0d, ready ar %0d aw %0d w %0d, gaps r %0d b %0d",
+                 cycle(), axi.read_latency_min, axi.read_latency_max, axi.write_latency_min,
+                 axi.write_latency_max, axi.ar_ready_percent, axi.aw_ready_percent,
+                 axi.w_ready_percent, axi.r_gap_percent, axi.b_gap_percent);
+      end
     endfunction
 
     // REGISTER ACCESS
@@ -868,13 +874,19 @@ package csw_hdr_tb_pkg;
     endtask
 
     // PARAMETER SETS
+    // Polls run in a thread of their own, so that the number of register reads
+    // they take does not move the stimulus of the test thread.
     task wait_unlocked(int set);
-      bit [31:0] status;
-      longint started = cycle();
-      do begin
-        read_status(status);
-      end while (status[4+set] && cycle() - started < 2000000);
-      if (status[4+set]) csw_log::error($sformatf("set %0d still locked", set));
+      fork
+        begin
+          bit [31:0] status;
+          longint started = cycle();
+          do begin
+            read_status(status);
+          end while (status[4+set] && cycle() - started < 2000000);
+          if (status[4+set]) csw_log::error($sformatf("set %0d still locked", set));
+        end
+      join
     endtask
 
     task configure_set(int set, csw_hdr_params p);
@@ -1059,13 +1071,17 @@ package csw_hdr_tb_pkg;
     endtask
 
     task wait_room();
-      bit [31:0] status;
-      longint started = cycle();
-      do begin
-        read_status(status);
-        if (status[STATUS_DESC_FULL]) repeat (20) @(posedge axil_vif.clk);
-      end while (status[STATUS_DESC_FULL] && cycle() - started < 2000000);
-      if (status[STATUS_DESC_FULL]) csw_log::error("descriptor queue never drained");
+      fork
+        begin
+          bit [31:0] status;
+          longint started = cycle();
+          do begin
+            read_status(status);
+            if (status[STATUS_DESC_FULL]) repeat (20) @(posedge axil_vif.clk);
+          end while (status[STATUS_DESC_FULL] && cycle() - started < 2000000);
+          if (status[STATUS_DESC_FULL]) csw_log::error("descriptor queue never drained");
+        end
+      join
     endtask
 
     task submit(csw_hdr_desc d);
