@@ -284,5 +284,11 @@ and 28 for the centre row), with a worst setup slack of 976 ps at 2,604 ps
 before placement. The worst path runs from the ``mrg_row`` input, through
 the row-0 test that decides whether a step emits, into the reservation
 count. The 200 worst endpoints are all on paths from or to a port. The
-unit has not been laid out, and no equivalence check or gate-level run was
-made.
+unit has not been laid out, and no gate-level run was made.
+
+We also ran the equivalence check of that netlist against the RTL through
+``equiv_check`` of the tools include, once as it is and once with both
+designs held in reset for two cycles, each with the default budget of 900
+seconds. Neither gave an answer (exit 2). The first found no relation
+between the registers, and the second ran out of its budget. The netlist is
+therefore not proved equal to the RTL. These runs have no make target.
