@@ -204,7 +204,8 @@ random state in every test. Groups are offered with random gaps and
 The bound checker asserts that both handshakes hold while valid, that
 ``mrg_ready`` is low in reset and during a spare step, a drain or a pending
 marker, that each drain emits exactly NG groups, that a flagged marker
-starts no drain, that each line buffer write comes with the read of the same
+starts no drain, that a marker without a read error comes right after the
+last group of a row or after another marker, that each line buffer write comes with the read of the same
 word and that a q row and the centre row are written together, that the
 FIFO is never pushed while full and never holds more than its reservations,
 that no marker leaves without one having entered, and that the result groups

@@ -118,6 +118,22 @@ module csw_hdr_tnr_checker #(
       accept_marker && mrg_read_error |-> !drain_needed)
   else $error("csw_hdr_tnr: drain started after a read error");
 
+  // A marker without a read error closes a whole frame
+  reg row_closed_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_closed_reg <= 1'b1;
+    end else if (mrg_fire) begin
+      row_closed_reg <= mrg_marker || mrg_last;
+    end
+  end
+
+  whole_frame_before_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrg_fire && mrg_marker && !mrg_read_error |-> row_closed_reg)
+  else $error("csw_hdr_tnr: marker without a read error after a partial row");
+
   // LINE BUFFERS
   // Every RAM has one read and one write port used at one column group; a
   // write always comes with the read of the same word, which returns the row
