@@ -149,6 +149,14 @@ edge, and the drain uses the last row's q again for the bottom edge. The
 next job's first row enters after the drain. After a flagged marker the
 drain is skipped, which leaves exactly the prefix of the specification.
 
+The unit takes backpressure with credits: a step that will emit reserves one
+of 12 entries of a result FIFO when it is issued, and the pipeline behind
+the issue never stalls. A result group leaves 10 cycles after the incoming
+group that releases it is taken, and the last group of a row 11 cycles
+after. After a marker without a read error the drain issues NG steps and one
+spare step, so the next job's first group is taken NG + 2 cycles after the
+marker.
+
 Output
 ------
 
