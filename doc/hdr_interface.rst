@@ -243,21 +243,21 @@ Set s occupies the 128-byte window from ``0x400 + 0x80 * s``. Offsets in
 the table are from the start of the window. Offsets in the window that are
 not listed are unmapped.
 
-==========  ================  ==============================================================
-Offset      Name              Fields
-==========  ================  ==============================================================
-``0x00+4i`` ``GAIN``\ i       [19:0] gain of exposure i, unsigned Q12.8 (256 is 1.0)
-``0x10+8i`` ``BLACK_A``\ i    [15:0] black level of exposure i at quad position 0,
-                              [31:16] at position 1
-``0x14+8i`` ``BLACK_B``\ i    [15:0] black level at position 2, [31:16] at position 3
-``0x30+4j`` ``KNEE``\ j       [15:0] ``KNEE`` of pair j (raw value of exposure j),
-                              [31:16] ``SLOPE``, unsigned Q8.8
-``0x3C+4j`` ``GHOST``\ j      [23:0] ``BASE`` of pair j, [28:24] ``SHIFT``
-``0x48``    ``SATURATION``    [15:0] raw saturation level of the shortest exposure
-``0x4C``    ``TEMPORAL``      [4:0] ``DIFF_SHIFT``
-``0x50+4m`` ``MOTION_SHIFT``  m = 0 to 2: entry 8m + k in bits [4k+3:4k], k = 0 to 7
-``0x60+4m`` ``BLEND``         m = 0 to 7: entry 2m in [8:0], entry 2m + 1 in [24:16]
-==========  ================  ==============================================================
+===========  ================  ==============================================================
+Offset       Name              Fields
+===========  ================  ==============================================================
+``0x00+4i``  ``GAIN``\ i       [19:0] gain of exposure i, unsigned Q12.8 (256 is 1.0)
+``0x10+8i``  ``BLACK_A``\ i    [15:0] black level of exposure i at quad position 0,
+                               [31:16] at position 1
+``0x14+8i``  ``BLACK_B``\ i    [15:0] black level at position 2, [31:16] at position 3
+``0x30+4j``  ``KNEE``\ j       [15:0] ``KNEE`` of pair j (raw value of exposure j),
+                               [31:16] ``SLOPE``, unsigned Q8.8
+``0x3C+4j``  ``GHOST``\ j      [23:0] ``BASE`` of pair j, [28:24] ``SHIFT``
+``0x48``     ``SATURATION``    [15:0] raw saturation level of the shortest exposure
+``0x4C``     ``TEMPORAL``      [4:0] ``DIFF_SHIFT``
+``0x50+4m``  ``MOTION_SHIFT``  m = 0 to 2: entry 8m + k in bits [4k+3:4k], k = 0 to 7
+``0x60+4m``  ``BLEND``         m = 0 to 7: entry 2m in [8:0], entry 2m + 1 in [24:16]
+===========  ================  ==============================================================
 
 i runs from 0 to 3 and j from 0 to 2. A ``BLEND`` entry is clamped to 256
 after the written bytes are merged with the stored value, so a byte write
