@@ -202,25 +202,25 @@ Rules the two units keep:
 Statistics commands (csw_ccl_walk to csw_ccl_stats)
 ---------------------------------------------------
 
-=====================  =====  ===================================================
-Signal                 Width  Meaning
-=====================  =====  ===================================================
-``cmd_valid``          1      command valid
-``cmd_ready``          1      stats takes the command
-``cmd_kind``           2      ``GATHER``, ``COMMIT``, ``EMIT`` or ``MARKER``
-``cmd_label``          10     label the command reads or writes
-``cmd_fresh``          1      on ``COMMIT``: the label is new, its old record is
-                              not read
-``cmd_row``            12     on ``COMMIT``: row y of the chain
-``cmd_area``           13     on ``COMMIT``: the chain's pixels in row y
-``cmd_xmin``           12     on ``COMMIT``: first column of the chain's runs
-``cmd_xmax``           12     on ``COMMIT``: last column of the chain's runs
-``cmd_sum_x``          23     on ``COMMIT``: sum of x over the chain's runs
-``cmd_sum_x2``         35     on ``COMMIT``: sum of x * x
-``cmd_sum_value``      28     on ``COMMIT``: sum of pixel values
-``cmd_read_error``     1      on ``MARKER``: the job stopped on a read error
-``cmd_label_overflow`` 1      on ``MARKER``: the job stopped on a label overflow
-=====================  =====  ===================================================
+======================  =====  ===================================================
+Signal                  Width  Meaning
+======================  =====  ===================================================
+``cmd_valid``           1      command valid
+``cmd_ready``           1      stats takes the command
+``cmd_kind``            2      ``GATHER``, ``COMMIT``, ``EMIT`` or ``MARKER``
+``cmd_label``           10     label the command reads or writes
+``cmd_fresh``           1      on ``COMMIT``: the label is new, its old record is
+                               not read
+``cmd_row``             12     on ``COMMIT``: row y of the chain
+``cmd_area``            13     on ``COMMIT``: the chain's pixels in row y
+``cmd_xmin``            12     on ``COMMIT``: first column of the chain's runs
+``cmd_xmax``            12     on ``COMMIT``: last column of the chain's runs
+``cmd_sum_x``           23     on ``COMMIT``: sum of x over the chain's runs
+``cmd_sum_x2``          35     on ``COMMIT``: sum of x * x
+``cmd_sum_value``       28     on ``COMMIT``: sum of pixel values
+``cmd_read_error``      1      on ``MARKER``: the job stopped on a read error
+``cmd_label_overflow``  1      on ``MARKER``: the job stopped on a label overflow
+======================  =====  ===================================================
 
 Commands take effect in stream order:
 
@@ -246,24 +246,24 @@ every record exact. Stats takes one command a cycle when its output is ready.
 Records (csw_ccl_stats to csw_ccl_out)
 --------------------------------------
 
-=========================  =====  ================================================
-Signal                     Width  Meaning
-=========================  =====  ================================================
-``rec_valid``              1      record or marker valid
-``rec_ready``              1      out takes it
-``rec_marker``             1      the job's end
-``rec_read_error``         1      on the marker: read error
-``rec_label_overflow``     1      on the marker: label overflow
-``rec_area``               25     area
-``rec_xmin``, ``rec_xmax`` 12     columns of the bounding box
-``rec_ymin``, ``rec_ymax`` 12     rows of the bounding box
-``rec_sum_x``              36     sum of x
-``rec_sum_y``              36     sum of y
-``rec_sum_x2``             48     sum of x * x
-``rec_sum_y2``             48     sum of y * y
-``rec_sum_xy``             48     sum of x * y
-``rec_sum_value``          40     sum of pixel values
-=========================  =====  ================================================
+==========================  =====  ================================================
+Signal                      Width  Meaning
+==========================  =====  ================================================
+``rec_valid``               1      record or marker valid
+``rec_ready``               1      out takes it
+``rec_marker``              1      the job's end
+``rec_read_error``          1      on the marker: read error
+``rec_label_overflow``      1      on the marker: label overflow
+``rec_area``                25     area
+``rec_xmin``, ``rec_xmax``  12     columns of the bounding box
+``rec_ymin``, ``rec_ymax``  12     rows of the bounding box
+``rec_sum_x``               36     sum of x
+``rec_sum_y``               36     sum of y
+``rec_sum_x2``              48     sum of x * x
+``rec_sum_y2``              48     sum of y * y
+``rec_sum_xy``              48     sum of x * y
+``rec_sum_value``           40     sum of pixel values
+==========================  =====  ================================================
 
 The record fields are 0 on a marker.
 

@@ -13,28 +13,28 @@ multipliers that form the y terms of a commit).
 Ports
 -----
 
-=========================  ====  ============  ==============================================
-Port                       Dir   Width         Use
-=========================  ====  ============  ==============================================
-``cmd_valid/ready``        in    1             one command a cycle, ``cmd_ready`` registered
-``cmd_kind``               in    2             ``GATHER``, ``COMMIT``, ``EMIT`` or ``MARKER``
-``cmd_label``              in    10            label read or written
-``cmd_fresh``              in    1             on a commit, the old record is not read
-``cmd_row``                in    12            on a commit, row y of the chain
-``cmd_area``               in    13            on a commit, the chain's pixels in row y
-``cmd_xmin``, ``cmd_xmax`` in    12            on a commit, columns of the chain's runs
-``cmd_sum_x``              in    23            on a commit, sum of x
-``cmd_sum_x2``             in    35            on a commit, sum of x * x
-``cmd_sum_value``          in    28            on a commit, sum of pixel values
-``cmd_read_error``         in    1             on a marker
-``cmd_label_overflow``     in    1             on a marker
-``rec_valid/ready``        out   1             record or marker, held until taken
-``rec_marker``             out   1             the job's end, record fields 0
-``rec_read_error``         out   1             on a marker
-``rec_label_overflow``     out   1             on a marker
-``rec_area`` to            out   25 to 48      the record's fields, as in the CCL
-``rec_sum_value``                              microarchitecture notes
-=========================  ====  ============  ==============================================
+==========================  ====  ============  ==============================================
+Port                        Dir   Width         Use
+==========================  ====  ============  ==============================================
+``cmd_valid/ready``         in    1             one command a cycle, ``cmd_ready`` registered
+``cmd_kind``                in    2             ``GATHER``, ``COMMIT``, ``EMIT`` or ``MARKER``
+``cmd_label``               in    10            label read or written
+``cmd_fresh``               in    1             on a commit, the old record is not read
+``cmd_row``                 in    12            on a commit, row y of the chain
+``cmd_area``                in    13            on a commit, the chain's pixels in row y
+``cmd_xmin``, ``cmd_xmax``  in    12            on a commit, columns of the chain's runs
+``cmd_sum_x``               in    23            on a commit, sum of x
+``cmd_sum_x2``              in    35            on a commit, sum of x * x
+``cmd_sum_value``           in    28            on a commit, sum of pixel values
+``cmd_read_error``          in    1             on a marker
+``cmd_label_overflow``      in    1             on a marker
+``rec_valid/ready``         out   1             record or marker, held until taken
+``rec_marker``              out   1             the job's end, record fields 0
+``rec_read_error``          out   1             on a marker
+``rec_label_overflow``      out   1             on a marker
+``rec_area`` to             out   25 to 48      the record's fields, as in the CCL
+``rec_sum_value``                               microarchitecture notes
+==========================  ====  ============  ==============================================
 
 The label width is ``$clog2(LABELS)``. ``LABELS`` is the only parameter.
 

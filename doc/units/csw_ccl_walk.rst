@@ -27,31 +27,31 @@ The port names and meanings are those of the CCL microarchitecture notes.
 Widths are for the shipped build, with ``LABEL_WIDTH`` = ``$clog2(LABELS)``
 and ``RUN_INDEX_WIDTH`` = ``$clog2(MAX_WIDTH / 2)``.
 
-=========================  ====  =====  ================================================
-Port                       Dir   Width  Use
-=========================  ====  =====  ================================================
-``job_push``               in    1      job dispatch, only while ``job_ready``
-``job_connect8``           in    1      8-connectivity for the job
-``job_ready``              out   1      the 4-entry context FIFO has room
-``run_valid/ready``        in    1      run stream, ``run_ready`` depends on ``run_kind``
-``run_kind``               in    2      ``RUN``, ``ROW_END`` or ``MARKER``
-``run_read_error``         in    1      on a marker
-``run_row``                in    12     read only by the bound checker
-``run_start``, ``run_end`` in    12     columns of the run
-``run_area`` to            in    13     partial sums of the run, passed on in commits
-``run_sum_value``                to 35
-``alloc_*``, ``free_*``    both  10     label pool
-``parent_rd_*``            both  10     parent lookups of the lookahead
-``lastrun_rd_*``           both  11     last-run index lookups of the lookahead
-``lastrun_wr_*``           out   11     last-run index of every run written
-``merge_*``                out   10     one union a step at most
-``row_end_*``              both  1      end-of-row work after each row walk
-``rebuild_valid/ready``    both  1      pool rebuild after a stopped job
-``tables_ready``           in    1      no end-of-row work or rebuild is running
-``cmd_valid/ready``        out   1      statistics commands, ``cmd_*`` from a register
-``cmd_kind`` to            out   2      command fields, as in the notes
-``cmd_label_overflow``           to 35
-=========================  ====  =====  ================================================
+==========================  ====  =====  ================================================
+Port                        Dir   Width  Use
+==========================  ====  =====  ================================================
+``job_push``                in    1      job dispatch, only while ``job_ready``
+``job_connect8``            in    1      8-connectivity for the job
+``job_ready``               out   1      the 4-entry context FIFO has room
+``run_valid/ready``         in    1      run stream, ``run_ready`` depends on ``run_kind``
+``run_kind``                in    2      ``RUN``, ``ROW_END`` or ``MARKER``
+``run_read_error``          in    1      on a marker
+``run_row``                 in    12     read only by the bound checker
+``run_start``, ``run_end``  in    12     columns of the run
+``run_area`` to             in    13     partial sums of the run, passed on in commits
+``run_sum_value``                 to 35
+``alloc_*``, ``free_*``     both  10     label pool
+``parent_rd_*``             both  10     parent lookups of the lookahead
+``lastrun_rd_*``            both  11     last-run index lookups of the lookahead
+``lastrun_wr_*``            out   11     last-run index of every run written
+``merge_*``                 out   10     one union a step at most
+``row_end_*``               both  1      end-of-row work after each row walk
+``rebuild_valid/ready``     both  1      pool rebuild after a stopped job
+``tables_ready``            in    1      no end-of-row work or rebuild is running
+``cmd_valid/ready``         out   1      statistics commands, ``cmd_*`` from a register
+``cmd_kind`` to             out   2      command fields, as in the notes
+``cmd_label_overflow``            to 35
+==========================  ====  =====  ================================================
 
 ``job_ready``, ``run_ready``, ``cmd_valid``, ``row_end_valid`` and
 ``rebuild_valid`` are gated by ``rst_n``, so they are low in every reset
@@ -89,20 +89,20 @@ A job starts when its context reaches the head of the FIFO. The walk then
 runs rows 0 to ``HEIGHT``, where row ``HEIGHT`` is the final pass against an
 empty row, and ends the job in one of two ways.
 
-==========  ================================================================
-State       Work
-==========  ================================================================
-``IDLE``    takes the next context, starts the lookahead of row 0 with no
-            previous-row runs
-``WALK``    steps through one row, then requests the row end and starts the
-            lookahead of the next row
-``FINAL``   waits for the end-of-row work of the final pass, sends
-            ``MARKER``, takes the job's marker and pops the context
-``DRAIN``   after a read error or a label overflow, takes the rest of the
-            job's runs with no command, then sends ``MARKER`` with its flags
-``REBUILD`` requests the rebuild once ``tables_ready`` is high
-``SETTLE``  waits for ``tables_ready`` and pops the context
-==========  ================================================================
+===========  ================================================================
+State        Work
+===========  ================================================================
+``IDLE``     takes the next context, starts the lookahead of row 0 with no
+             previous-row runs
+``WALK``     steps through one row, then requests the row end and starts the
+             lookahead of the next row
+``FINAL``    waits for the end-of-row work of the final pass, sends
+             ``MARKER``, takes the job's marker and pops the context
+``DRAIN``    after a read error or a label overflow, takes the rest of the
+             job's runs with no command, then sends ``MARKER`` with its flags
+``REBUILD``  requests the rebuild once ``tables_ready`` is high
+``SETTLE``   waits for ``tables_ready`` and pops the context
+===========  ================================================================
 
 A row's ``ROW_END`` and the job's ``MARKER`` are seen at the head of the run
 stream but not taken while the row is walked. The ``ROW_END`` is taken in the
