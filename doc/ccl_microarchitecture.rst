@@ -286,19 +286,19 @@ Signal                     Width  Meaning
 Units
 -----
 
-=================  ===================================================  ==================
-Unit               Job                                                  Notes
-=================  ===================================================  ==================
-csw_ccl_regs       register slave, descriptor queue and check,          ``csw_ccl_regs``
+=================  ====================================================  ==================
+Unit               Job                                                   Notes
+=================  ====================================================  ==================
+csw_ccl_regs       register slave, descriptor queue and check,           ``csw_ccl_regs``
                    dispatch, completion queue, errors, ``irq``
-csw_fetch          ROI reads and pixel groups (shared with Coswig-HIST) ``csw_fetch``
-csw_ccl_runs       foreground window, runs and their sums               ``csw_ccl_runs``
-csw_ccl_walk       run buffer, lookahead, walk, stack, chains           ``csw_ccl_walk``
-csw_ccl_labels     label pool, parent, last-run index, merge log,       ``csw_ccl_labels``
+csw_fetch          ROI reads and pixel groups (shared with Coswig-HIST)  ``csw_fetch``
+csw_ccl_runs       foreground window, runs and their sums                ``csw_ccl_runs``
+csw_ccl_walk       run buffer, lookahead, walk, stack, chains            ``csw_ccl_walk``
+csw_ccl_labels     label pool, parent, last-run index, merge log,        ``csw_ccl_labels``
                    end-of-row replay
-csw_ccl_stats      statistics records, commits and emits                ``csw_ccl_stats``
-csw_ccl_out        filter, counts, record writes, retirement            ``csw_ccl_out``
-=================  ===================================================  ==================
+csw_ccl_stats      statistics records, commits and emits                 ``csw_ccl_stats``
+csw_ccl_out        filter, counts, record writes, retirement             ``csw_ccl_out``
+=================  ====================================================  ==================
 
 Each unit has design notes of its own, named after the unit (for example
 the csw_ccl_walk design notes).
