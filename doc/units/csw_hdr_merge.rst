@@ -247,5 +247,7 @@ of each product as a ripple chain about 25 full adders long. The carry-save word
 registers in the unit.
 
 The unit has not been laid out. No equivalence check of the carry-save
-multiplies against the earlier RTL has been run. They rest on the unit tests
-and the two planted faults above.
+multiplies against the earlier RTL has been run. A SAT proof of each of the
+three multiplier shapes against the plain product was tried with Yosys and
+gave no answer within 15 minutes, so the multiplies are unproved and rest on
+the unit tests and the planted faults above.
