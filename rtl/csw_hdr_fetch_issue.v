@@ -78,7 +78,11 @@ module csw_hdr_fetch_issue #(
   wire two_halves = (slice_units > 4'd4);
   wire [2:0] prev_bursts = temporal_reg ? (two_halves ? 3'd2 : 3'd1) : 3'd0;
   wire [2:0] slice_bursts = exposures_reg + prev_bursts;
-  wire [GAP_WIDTH-1:0] pace_cycles = {slice_units, 1'b0};
+  // A row start waits one cycle more, to match the spare cycle that the denoise unit spends at
+  // every row end. Without it the ring gains a group of backlog per row and a tall job
+  // completes late.
+  wire row_start = (slice_reg == {SLICE_WIDTH{1'b0}});
+  wire [GAP_WIDTH-1:0] pace_cycles = {slice_units, 1'b0} + {{(GAP_WIDTH - 1) {1'b0}}, row_start};
   wire last_burst = (burst_reg == slice_bursts - 3'd1);
 
   // START CONDITIONS

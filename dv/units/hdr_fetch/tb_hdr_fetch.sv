@@ -7,6 +7,7 @@ module tb_hdr_fetch;
   parameter int JOBS = 40;
   parameter int WATCHDOG_CYCLES = 300000;
   parameter int READ_LATENCY = 120;  // fixed read latency of the rate test
+  parameter int MARKER_LIMIT = 40;  // last read beat to marker in the rows test
 
   localparam int LANES = 8;
   localparam int EXPOSURES = 4;
@@ -24,6 +25,7 @@ module tb_hdr_fetch;
   localparam int TEST_RATE = 7;
   localparam int TEST_RANDOM = 8;
   localparam int TEST_FAST = 9;
+  localparam int TEST_ROWS = 10;
 
   // JOBS AND EXPECTED TRAFFIC
   class job_c;
@@ -49,6 +51,7 @@ module tb_hdr_fetch;
     int        job;
     int        slice;
     bit        first;  // first burst of its slice
+    bit        row_start;  // its slice starts a row
     int        pixels;  // pixels of its slice
     bit [ 7:0] error_mask;
     bit        slice_end;  // last burst of its slice
@@ -196,6 +199,9 @@ module tb_hdr_fetch;
   int     grp_ready_percent = 70;
   int     push_percent = 50;
   bit     hold_groups = 1'b0;
+  bit     denoise_ready = 1'b0;  // grp_ready as the denoise unit drives it
+  bit     push_alone = 1'b0;  // push a job only when the one before has left
+  int     marker_limit = 0;  // cycles from a job's last R beat to its marker, 0 for no limit
 
   // Measurements
   longint last_first_ar = -1;
@@ -216,6 +222,10 @@ module tb_hdr_fetch;
   longint job_first_group    [int];
   longint job_last_group     [int];
   int     job_groups         [int];
+  longint job_last_beat      [int];
+  int     job_width_of       [int];
+  int     hold_cycles = 0;
+  int     marker_delay_max = 0;
 
   task automatic fail(string message);
     $display("CSW_ERROR %s (cycle %0d)", message, cycle);
@@ -288,6 +298,7 @@ module tb_hdr_fetch;
     bit stopped = 1'b0;
     group_c marker;
     job_pixels[job.id] = job.bad ? 0 : job.width * job.height;
+    job_width_of[job.id] = job.width;
     if (!job.bad) begin
       for (int y = 0; y < job.height; y++) begin
         for (int x0 = 0; x0 < job.width; x0 += 128) begin
@@ -296,6 +307,7 @@ module tb_hdr_fetch;
           bit raw_failed = 1'b0;
           bit prev_failed[2] = '{1'b0, 1'b0};
           bit failed;
+          int first_index = expected_ar.size();
           for (int i = 0; i < job.exposures; i++) begin
             bit [39:0] row = job.exp_base[i] + 40'(y) * 40'(job.raw_stride);
             add_burst(job, row + 40'(2 * x0), n / 16, slice, i == 0, n, beat_offset, failed, row,
@@ -314,6 +326,7 @@ module tb_hdr_fetch;
             end
           end
           expected_ar[$].slice_end = 1'b1;
+          expected_ar[first_index].row_start = (x0 == 0);
           for (int g = 0; g < n / 8 && !stopped; g++) begin
             group_c group;
             if (raw_failed || (job.temporal && prev_failed[g/8])) begin
@@ -419,7 +432,8 @@ module tb_hdr_fetch;
       job = to_push.pop_front();
       expect_job(job);
     end
-    if ((job_push || !push_want) && to_push.size() > 0 && urange(1, 100) <= push_percent) begin
+    if ((job_push || !push_want) && to_push.size() > 0 && urange(1, 100) <= push_percent &&
+        (!push_alone || expected_group.size() == 0)) begin
       job = to_push[0];
       push_want <= 1'b1;
       job_bad <= job.bad;
@@ -471,14 +485,16 @@ module tb_hdr_fetch;
           if (burst.first) begin
             if (last_first_ar >= 0) begin
               int spacing;
+              int pace;
               spacing = int'(cycle - last_first_ar);
+              pace = burst.pixels / 8 + (burst.row_start ? 1 : 0);
               pace_checked++;
-              if (spacing - burst.pixels / 8 < pace_slack_min) begin
-                pace_slack_min = spacing - burst.pixels / 8;
+              if (spacing - pace < pace_slack_min) begin
+                pace_slack_min = spacing - pace;
               end
-              if (spacing < burst.pixels / 8) begin
-                fail($sformatf("slice of %0d pixels started %0d cycles after the one before",
-                               burst.pixels, spacing));
+              if (spacing < pace) begin
+                fail($sformatf("slice of %0d pixels started %0d cycles after the one before, %0d expected",
+                               burst.pixels, spacing, pace));
               end
             end
             last_first_ar = cycle;
@@ -490,6 +506,7 @@ module tb_hdr_fetch;
       if (m_axi_rvalid && m_axi_rready) begin
         if (m_axi_rlast) begin
           slice_landed_cycle[accepted[0].slice] = cycle;
+          job_last_beat[accepted[0].job] = cycle;
           void'(accepted.pop_front());
           r_beat = 0;
         end else begin
@@ -624,11 +641,33 @@ module tb_hdr_fetch;
         if (group.marker) begin
           job_marker_cycle[group.job] = cycle;
           if (group.read_error) read_error_markers++;
+          if (job_last_beat.exists(group.job)) begin
+            int marker_delay;
+            marker_delay = int'(cycle - job_last_beat[group.job]);
+            if (marker_delay > marker_delay_max) marker_delay_max = marker_delay;
+            if (marker_limit > 0 && marker_delay > marker_limit) begin
+              fail($sformatf("job %0d: marker %0d cycles after the last read beat, limit %0d",
+                             group.job, marker_delay, marker_limit));
+            end
+          end
+        end
+
+        // The denoise unit spends a spare cycle after every row but the first, and a drain of
+        // NG + 1 cycles after a marker without a read error.
+        if (denoise_ready) begin
+          if (!group.marker && group.last && group.row > 0) begin
+            hold_cycles = 1;
+          end else if (group.marker && !group.read_error && job_groups.exists(group.job)) begin
+            hold_cycles = job_width_of[group.job] / 8 + 1;
+          end
         end
       end
     end
     if (hold_groups) begin
       grp_ready <= 1'b0;
+    end else if (hold_cycles > 0) begin
+      grp_ready <= 1'b0;
+      hold_cycles--;
     end else begin
       grp_ready <= (urange(1, 100) <= grp_ready_percent);
     end
@@ -803,6 +842,22 @@ module tb_hdr_fetch;
         to_push.push_back(make_job(3, 1'b1, 1024, 32));
         to_push.push_back(make_job(4, 1'b1, 1024, 32));
       end
+      TEST_ROWS: begin
+        latency_min = READ_LATENCY;
+        latency_max = READ_LATENCY;
+        arready_percent = 100;
+        rgap_percent = 0;
+        grp_ready_percent = 100;
+        push_percent = 100;
+        denoise_ready = 1'b1;
+        push_alone = 1'b1;
+        marker_limit = MARKER_LIMIT;
+        to_push.push_back(make_job(1, 1'b0, 1024, 96));
+        to_push.push_back(make_job(2, 1'b0, 1024, 96));
+        to_push.push_back(make_job(2, 1'b0, 256, 96));
+        to_push.push_back(make_job(3, 1'b1, 1024, 8));
+        to_push.push_back(make_job(1, 1'b0, 16, 200));
+      end
       default: begin
         fail($sformatf("unknown test %0d", TEST));
       end
@@ -845,6 +900,7 @@ module tb_hdr_fetch;
              landing_latency_max);
     $display("CSW_MEASURE max_slots_used %0d max_jobs %0d read_error_markers %0d", max_used,
              max_jobs, read_error_markers);
+    $display("CSW_MEASURE last_beat_to_marker_max %0d", marker_delay_max);
     if (errors == 0) begin
       $display("CSW_TEST_RESULT PASS");
     end else begin

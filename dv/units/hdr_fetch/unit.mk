@@ -20,9 +20,10 @@ HDR_FETCH_rate := -GTEST=7 308
 HDR_FETCH_rate-253 := -GTEST=7 309 -GREAD_LATENCY=253
 HDR_FETCH_random := -GTEST=8 310 -GJOBS=120
 HDR_FETCH_fast := -GTEST=9 311 -GJOBS=120
+HDR_FETCH_rows := -GTEST=10 312
 
 HDR_FETCH_TESTS := $(addprefix hdr-fetch-,mix widths switch bad error reset full rate \
-  rate-253 random fast)
+  rate-253 random fast rows)
 TESTS += $(HDR_FETCH_TESTS)
 
 # Every state bit of the unit starts at a random value.
