@@ -48,5 +48,6 @@ bind csw_hdr_fetch csw_hdr_fetch_checker #(
     .bank_rd_en(bank_rd_en),
     .bank_rd_addr(bank_rd_addr),
     .out_push(u_group.read2_valid_reg),
-    .out_count(u_group.out_count)
+    .out_count(u_group.out_count),
+    .slice_waiting(u_issue.busy_reg && u_issue.first)
 );

@@ -38,7 +38,8 @@ module csw_hdr_fetch_checker #(
     input wire [                  7:0]  bank_rd_en,
     input wire [                 47:0]  bank_rd_addr,
     input wire                          out_push,
-    input wire [                  2:0]  out_count
+    input wire [                  2:0]  out_count,
+    input wire                          slice_waiting
 );
 
   localparam SLOTS = `CSW_HDR_RING_SLOTS;
@@ -175,5 +176,9 @@ module csw_hdr_fetch_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       out_push |-> out_count < 3'd4 || (grp_valid && grp_ready))
   else $error("csw_hdr_fetch: group pushed into a full output buffer");
+
+  // COVER POINTS
+  cover_ring_full_slice_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) used == SLOTS && slice_waiting);
 
 endmodule
