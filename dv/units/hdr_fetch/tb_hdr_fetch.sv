@@ -26,6 +26,7 @@ module tb_hdr_fetch;
   localparam int TEST_RANDOM = 8;
   localparam int TEST_FAST = 9;
   localparam int TEST_ROWS = 10;
+  localparam int TEST_FOLLOW = 11;
 
   // JOBS AND EXPECTED TRAFFIC
   class job_c;
@@ -714,6 +715,30 @@ module tb_hdr_fetch;
     return job_beats(job) / job.height;
   endfunction
 
+  // First beat of the job's burst with the given index
+  function automatic int burst_beat(job_c job, int index);
+    int beats = 0;
+    int count = 0;
+    for (int y = 0; y < job.height; y++) begin
+      for (int x0 = 0; x0 < job.width; x0 += 128) begin
+        int n = (job.width - x0 < 128) ? job.width - x0 : 128;
+        for (int i = 0; i < job.exposures; i++) begin
+          if (count++ == index) return beats;
+          beats += n / 16;
+        end
+        if (job.temporal) begin
+          if (count++ == index) return beats;
+          beats += ((n < 64) ? n : 64) / 8;
+          if (n > 64) begin
+            if (count++ == index) return beats;
+            beats += (n - 64) / 8;
+          end
+        end
+      end
+    end
+    return beats;
+  endfunction
+
   task automatic report_rates();
     foreach (job_marker_cycle[id]) begin
       if (job_first_ar.exists(id) && job_groups.exists(id) && job_pixels[id] > 0) begin
@@ -857,6 +882,32 @@ module tb_hdr_fetch;
         to_push.push_back(make_job(2, 1'b0, 256, 96));
         to_push.push_back(make_job(3, 1'b1, 1024, 8));
         to_push.push_back(make_job(1, 1'b0, 16, 200));
+      end
+      TEST_FOLLOW: begin
+        // A cut at the first previous-frame burst of row 2, then a clean job behind two cut
+        // jobs, in the shapes of the top-level read-error cases
+        job = make_job(4, 1'b1, 224, 5);
+        job.error_beat[burst_beat(job, 28) + 2] = 1'b1;
+        to_push.push_back(job);
+        to_push.push_back(random_job(256, 2));
+        job = make_job(1, 1'b0, 256, 3);
+        job.error_beat[urange(0, job_beats(job) - 1)] = 1'b1;
+        to_push.push_back(job);
+        job = make_job(4, 1'b1, 224, 5);
+        job.error_beat[burst_beat(job, 30) + 2] = 1'b1;
+        to_push.push_back(job);
+        to_push.push_back(make_job(3, 1'b0, 288, 2));
+
+        // Two cut jobs and a clean one, repeated
+        for (int k = 0; k < JOBS; k++) begin
+          for (int f = 0; f < 2; f++) begin
+            job = random_job(320, 8);
+            if (job.height < 2) job.height = 2;
+            job.error_beat[urange(0, job_beats(job) - 1)] = 1'b1;
+            to_push.push_back(job);
+          end
+          to_push.push_back(make_job(urange(1, 4), 1'($urandom), 256 + 16 * urange(1, 4), 2));
+        end
       end
       default: begin
         fail($sformatf("unknown test %0d", TEST));

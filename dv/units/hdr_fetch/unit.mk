@@ -21,9 +21,10 @@ HDR_FETCH_rate-253 := -GTEST=7 309 -GREAD_LATENCY=253
 HDR_FETCH_random := -GTEST=8 310 -GJOBS=120
 HDR_FETCH_fast := -GTEST=9 311 -GJOBS=120
 HDR_FETCH_rows := -GTEST=10 312
+HDR_FETCH_follow := -GTEST=11 313 -GJOBS=20
 
 HDR_FETCH_TESTS := $(addprefix hdr-fetch-,mix widths switch bad error reset full rate \
-  rate-253 random fast rows)
+  rate-253 random fast rows follow)
 TESTS += $(HDR_FETCH_TESTS)
 
 # Every state bit of the unit starts at a random value.
