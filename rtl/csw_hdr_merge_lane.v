@@ -84,7 +84,7 @@ module csw_hdr_merge_lane #(
       wire [SCALED_WIDTH-1:0] partial_sum;
       wire [SCALED_WIDTH-1:0] partial_carry;
 
-      csw_hdr_merge_multiply #(
+      csw_hdr_multiply #(
           .A_WIDTH(GAIN_WIDTH),
           .B_WIDTH(RAW_WIDTH),
           .WIDTH(SCALED_WIDTH),
@@ -143,7 +143,7 @@ module csw_hdr_merge_lane #(
       wire [KNEE_PRODUCT_WIDTH-1:0] partial_sum;
       wire [KNEE_PRODUCT_WIDTH-1:0] partial_carry;
 
-      csw_hdr_merge_multiply #(
+      csw_hdr_multiply #(
           .A_WIDTH(SLOPE_WIDTH),
           .B_WIDTH(RAW_WIDTH),
           .WIDTH(KNEE_PRODUCT_WIDTH),

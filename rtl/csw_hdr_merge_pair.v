@@ -62,7 +62,7 @@ module csw_hdr_merge_pair #(
   wire [PRODUCT_WIDTH-1:0] partial_sum;
   wire [PRODUCT_WIDTH-1:0] partial_carry;
 
-  csw_hdr_merge_multiply #(
+  csw_hdr_multiply #(
       .A_WIDTH(DIFF_WIDTH),
       .B_WIDTH(ALPHA_WIDTH),
       .WIDTH(PRODUCT_WIDTH),

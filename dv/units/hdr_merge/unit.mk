@@ -1,5 +1,5 @@
 HDR_MERGE_FILES := +incdir+rtl/include rtl/common/csw_skid.v \
-  rtl/csw_hdr_merge_multiply.v rtl/csw_hdr_merge_pair.v rtl/csw_hdr_merge_lane.v \
+  rtl/csw_hdr_multiply.v rtl/csw_hdr_merge_pair.v rtl/csw_hdr_merge_lane.v \
   rtl/csw_hdr_merge.v \
   dv/hdr/checkers/csw_hdr_merge_checker.sv dv/hdr/checkers/csw_hdr_merge_bind.sv \
   dv/checkers/csw_skid_checker.sv dv/checkers/csw_skid_bind.sv \
@@ -24,7 +24,7 @@ $(addprefix test-,$(HDR_MERGE_TESTS)): test-hdr-merge-%:
 
 # The carry-save multiplier alone, in the three shapes the merge builds, against
 # the plain product
-HDR_MERGE_MULTIPLY_FILES := rtl/csw_hdr_merge_multiply.v dv/units/hdr_merge/tb_hdr_merge_multiply.sv
+HDR_MERGE_MULTIPLY_FILES := rtl/csw_hdr_multiply.v dv/units/hdr_merge/tb_hdr_merge_multiply.sv
 TESTS += hdr-merge-multiply
 
 test-hdr-merge-multiply:

@@ -1,5 +1,5 @@
-// Carry-save multiply of the HDR merge: a times b left as two words whose sum is the product.
-module csw_hdr_merge_multiply #(
+// Carry-save multiply of Coswig-HDR: a times b left as two words whose sum is the product.
+module csw_hdr_multiply #(
     parameter A_WIDTH = 16,
     parameter B_WIDTH = 16,
     parameter WIDTH = 32,
