@@ -139,24 +139,43 @@ module csw_hdr_tnr_blend #(
       end
 
       // PRODUCT
-      reg [PRODUCT_WIDTH-1:0] product_reg;
+      wire [PRODUCT_WIDTH-1:0] partial_sum;
+      wire [PRODUCT_WIDTH-1:0] partial_carry;
+
+      csw_hdr_multiply #(
+          .A_WIDTH(DIFF_WIDTH),
+          .B_WIDTH(BLEND_WIDTH),
+          .WIDTH(PRODUCT_WIDTH),
+          .SIGNED_A(1)
+      ) u_multiply (
+          .a(factor_diff_reg),
+          .b(factor_reg),
+          .sum(partial_sum),
+          .carry(partial_carry)
+      );
+
+      reg [PRODUCT_WIDTH-1:0] partial_sum_reg;
+      reg [PRODUCT_WIDTH-1:0] partial_carry_reg;
       reg [   KIDX_WIDTH-1:0] product_kidx_reg;
       reg [  VALUE_WIDTH-1:0] product_prev_reg;
       reg [   FLAG_WIDTH-1:0] product_flags_reg;
 
       always @(posedge clk) begin
-        product_reg <= $signed({1'b0, factor_reg}) * $signed(factor_diff_reg);
-        product_kidx_reg <= factor_kidx_reg;
-        product_prev_reg <= factor_prev_reg;
+        partial_sum_reg   <= partial_sum;
+        partial_carry_reg <= partial_carry;
+        product_kidx_reg  <= factor_kidx_reg;
+        product_prev_reg  <= factor_prev_reg;
         product_flags_reg <= factor_flags_reg;
       end
 
       // ROUNDED BLEND
-      // p * 256 + 128 is a concatenation, and one adder does the rounding and
-      // the add of p. The sum lies between p and acc scaled by 256.
+      // The product is resolved here, in one add of p * 256 + 128 and both
+      // carry-save words, because a whole product in the stage before missed
+      // the clock. The sum lies between p and acc scaled by 256.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PRODUCT_WIDTH-1:0] blend_sum = {{(PRODUCT_WIDTH - VALUE_WIDTH - 8) {1'b0}},
-                                            product_prev_reg, 8'h80} + product_reg;
+                                            product_prev_reg, 8'h80} + partial_sum_reg +
+          partial_carry_reg;
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign out_words[lane*WORD_WIDTH+:WORD_WIDTH] = {
