@@ -81,29 +81,41 @@ module csw_hdr_out #(
   localparam [3:0] MOTION_HIGH = 4'd15;
 
   // JOB CONTEXT
-  wire                           context_valid;
-  wire                           context_pop;
-  wire                           context_push_ready;
-  wire [         ADDR_WIDTH-1:0] context_out_base;
-  wire [       STRIDE_WIDTH-1:0] context_out_stride;
-  wire [$clog2(JOB_DEPTH+1)-1:0] context_level;
+  // The current job's context sits in registers, with the jobs behind it in
+  // the queue. The row base is then always a register, and no 40-bit add
+  // follows the queue's read multiplexer.
+  reg                          context_valid_reg;
+  reg  [       ADDR_WIDTH-1:0] row_base_reg;
+  reg  [     STRIDE_WIDTH-1:0] stride_reg;
+
+  wire                         queue_valid;
+  wire                         queue_push_ready;
+  wire [       ADDR_WIDTH-1:0] queue_out_base;
+  wire [     STRIDE_WIDTH-1:0] queue_out_stride;
+  wire [$clog2(JOB_DEPTH)-1:0] queue_level;
+
+  wire                         context_valid = context_valid_reg;
+  wire                         context_pop;
+  wire                         context_load = !context_valid_reg || context_pop;
+  wire                         job_fire = job_push && queue_push_ready;
+  wire                         job_bypass = context_load && !queue_valid;
 
   csw_fifo #(
       .WIDTH(CONTEXT_WIDTH),
-      .DEPTH(JOB_DEPTH)
+      .DEPTH(JOB_DEPTH - 1)
   ) u_context_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .push_valid(job_push),
-      .push_ready(context_push_ready),
+      .push_valid(job_push && !job_bypass),
+      .push_ready(queue_push_ready),
       .push_data({job_out_base, job_out_stride}),
-      .pop_valid(context_valid),
-      .pop_ready(context_pop),
-      .pop_data({context_out_base, context_out_stride}),
-      .count(context_level)
+      .pop_valid(queue_valid),
+      .pop_ready(context_load),
+      .pop_data({queue_out_base, queue_out_stride}),
+      .count(queue_level)
   );
 
-  assign job_ready = context_push_ready && rst_n;
+  assign job_ready = queue_push_ready && rst_n;
 
   // INPUT SKID
   wire                   in_valid;
@@ -133,14 +145,10 @@ module csw_hdr_out #(
   // GROUP ADDRESS
   // Rows start on a 256-byte boundary, so the column alone gives the beat's
   // place in its block.
-  reg started_reg;  // a group of the job has passed, row_base_reg is set
-  reg [ADDR_WIDTH-1:0] row_base_reg;
-
-  wire [ADDR_WIDTH-1:0] row_base = started_reg ? row_base_reg : context_out_base;
   wire [ADDR_WIDTH-1:0] column_offset = {
     {(ADDR_WIDTH - COORD_WIDTH - WORD_SHIFT) {1'b0}}, in_column, {WORD_SHIFT{1'b0}}
   };
-  wire [ADDR_WIDTH-1:0] group_addr = row_base + column_offset;
+  wire [ADDR_WIDTH-1:0] group_addr = row_base_reg + column_offset;
   wire [LEN_WIDTH-1:0] block_beat = in_column[LANE_SHIFT+:LEN_WIDTH];
   wire block_end = in_last || (block_beat == {LEN_WIDTH{1'b1}});
 
@@ -174,20 +182,24 @@ module csw_hdr_out #(
 
   assign context_pop = marker_fire;
 
+  // CURRENT JOB
+  // A job pushed while the registers are free, or freed by the marker in the
+  // same cycle, goes straight into them when the queue is empty. The queue is
+  // one entry short of JOB_DEPTH, so job_ready still falls at eight jobs.
   always @(posedge clk) begin
     if (!rst_n) begin
-      started_reg <= 1'b0;
-    end else if (marker_fire) begin
-      started_reg <= 1'b0;
-    end else if (group_fire) begin
-      started_reg <= 1'b1;
+      context_valid_reg <= 1'b0;
+    end else if (context_load) begin
+      context_valid_reg <= queue_valid || job_fire;
     end
   end
 
   always @(posedge clk) begin
-    if (group_fire) begin
-      row_base_reg <= in_last ? row_base + {{(ADDR_WIDTH - STRIDE_WIDTH) {1'b0}}, context_out_stride} :
-          row_base;
+    if (context_load) begin
+      row_base_reg <= queue_valid ? queue_out_base : job_out_base;
+      stride_reg   <= queue_valid ? queue_out_stride : job_out_stride;
+    end else if (group_fire && in_last) begin
+      row_base_reg <= row_base_reg + {{(ADDR_WIDTH - STRIDE_WIDTH) {1'b0}}, stride_reg};
     end
   end
 
@@ -404,7 +416,7 @@ module csw_hdr_out #(
     res_row,
     m_axi_bid,
     context_valid,
-    context_level,
+    queue_level,
     beat_level,
     address_level,
     length_push_ready,
