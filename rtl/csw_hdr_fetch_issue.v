@@ -44,8 +44,9 @@ module csw_hdr_fetch_issue #(
   localparam FREE_WIDTH = $clog2(`CSW_HDR_RING_SLOTS + 1);
   localparam MAX_BURSTS = `CSW_MAX_READ_BURSTS;
   localparam OUTSTANDING_WIDTH = $clog2(MAX_BURSTS + 1);
-  localparam GAP_WIDTH = 5;
-  localparam [GAP_WIDTH-1:0] GAP_MAX = 5'd16;
+  localparam GAP_WIDTH = 10;
+  localparam [GAP_WIDTH-1:0] GAP_MAX = {GAP_WIDTH{1'b1}};
+  localparam [GAP_WIDTH-1:0] DRAIN_EXTRA = 10'd2;  // marker and spare step of the drain
 
   // JOB FIELDS
   reg busy_reg;
@@ -69,6 +70,7 @@ module csw_hdr_fetch_issue #(
   reg [BLOCK_WIDTH-1:0] ar_block_reg;
   reg [2:0] ar_len_reg;
   reg [GAP_WIDTH-1:0] gap_reg;
+  reg [GAP_WIDTH-1:0] drain_wait_reg;  // denoise drain of the job before
   reg [OUTSTANDING_WIDTH-1:0] outstanding_reg;
 
   // SLICE SHAPE
@@ -82,7 +84,8 @@ module csw_hdr_fetch_issue #(
   // every row end. Without it the ring gains a group of backlog per row and a tall job
   // completes late.
   wire row_start = (slice_reg == {SLICE_WIDTH{1'b0}});
-  wire [GAP_WIDTH-1:0] pace_cycles = {slice_units, 1'b0} + {{(GAP_WIDTH - 1) {1'b0}}, row_start};
+  wire [GAP_WIDTH-1:0] pace_cycles = {{(GAP_WIDTH - 5) {1'b0}}, slice_units, 1'b0} +
+      {{(GAP_WIDTH - 1) {1'b0}}, row_start} + drain_wait_reg;
   wire last_burst = (burst_reg == slice_bursts - 3'd1);
 
   // START CONDITIONS
@@ -92,7 +95,7 @@ module csw_hdr_fetch_issue #(
   wire below_limit = (outstanding_reg < MAX_BURSTS[OUTSTANDING_WIDTH-1:0]);
   // The gap counts from the first burst's handshake and the address register adds one
   // cycle, so a load at gap n/8 - 1 hands over no sooner than n/8 cycles after it.
-  wire paced = ({1'b0, gap_reg} + 6'd1 >= {1'b0, pace_cycles});
+  wire paced = ({1'b0, gap_reg} + {{GAP_WIDTH{1'b0}}, 1'b1} >= {1'b0, pace_cycles});
   wire ar_free = !ar_valid_reg || ar_ready;
   wire first = (burst_reg == 3'd0);
   wire load = busy_reg && ar_free && below_limit && (!first || (room && paced));
@@ -193,11 +196,24 @@ module csw_hdr_fetch_issue #(
     if (!rst_n) begin
       gap_reg <= GAP_MAX;
     end else if (ar_valid_reg && ar_first_reg) begin
-      gap_reg <= ar_ready ? 5'd1 : 5'd0;
+      gap_reg <= {{(GAP_WIDTH - 1) {1'b0}}, ar_ready};
     end else if (load && first) begin
-      gap_reg <= 5'd0;
+      gap_reg <= {GAP_WIDTH{1'b0}};
     end else if (gap_reg != GAP_MAX) begin
-      gap_reg <= gap_reg + 5'd1;
+      gap_reg <= gap_reg + {{(GAP_WIDTH - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // The first slice of a job also waits out the drain that the denoise unit runs after the
+  // marker of the job before, so jobs pushed back to back do not leave it as backlog in the
+  // ring. A job cut by a read error has no drain, and the job after it starts a little late.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_wait_reg <= {GAP_WIDTH{1'b0}};
+    end else if (job_end) begin
+      drain_wait_reg <= width_reg[3+:GAP_WIDTH] + DRAIN_EXTRA;
+    end else if (load && first) begin
+      drain_wait_reg <= {GAP_WIDTH{1'b0}};
     end
   end
 

@@ -44,6 +44,7 @@ module tb_hdr_fetch;
     bit [39:0] prev_base;
     bit [23:0] out_stride;
     bit        error_beat [int];
+    bit        alone;  // pushed only when the jobs before have left
   endclass
 
   class burst_c;
@@ -53,6 +54,8 @@ module tb_hdr_fetch;
     int        slice;
     bit        first;  // first burst of its slice
     bit        row_start;  // its slice starts a row
+    bit        job_start;  // its slice starts a job
+    int        width;  // of its job
     int        pixels;  // pixels of its slice
     bit [ 7:0] error_mask;
     bit        slice_end;  // last burst of its slice
@@ -201,11 +204,11 @@ module tb_hdr_fetch;
   int     push_percent = 50;
   bit     hold_groups = 1'b0;
   bit     denoise_ready = 1'b0;  // grp_ready as the denoise unit drives it
-  bit     push_alone = 1'b0;  // push a job only when the one before has left
   int     marker_limit = 0;  // cycles from a job's last R beat to its marker, 0 for no limit
 
   // Measurements
   longint last_first_ar = -1;
+  int     last_first_width = 0;  // width of the job of that slice
   int     pace_slack_min = 1 << 30;
   int     pace_checked = 0;
   longint slice_landed_cycle [int];
@@ -328,6 +331,8 @@ module tb_hdr_fetch;
           end
           expected_ar[$].slice_end = 1'b1;
           expected_ar[first_index].row_start = (x0 == 0);
+          expected_ar[first_index].job_start = (x0 == 0 && y == 0);
+          expected_ar[first_index].width = job.width;
           for (int g = 0; g < n / 8 && !stopped; g++) begin
             group_c group;
             if (raw_failed || (job.temporal && prev_failed[g/8])) begin
@@ -434,7 +439,7 @@ module tb_hdr_fetch;
       expect_job(job);
     end
     if ((job_push || !push_want) && to_push.size() > 0 && urange(1, 100) <= push_percent &&
-        (!push_alone || expected_group.size() == 0)) begin
+        (!to_push[0].alone || expected_group.size() == 0)) begin
       job = to_push[0];
       push_want <= 1'b1;
       job_bad <= job.bad;
@@ -489,6 +494,7 @@ module tb_hdr_fetch;
               int pace;
               spacing = int'(cycle - last_first_ar);
               pace = burst.pixels / 8 + (burst.row_start ? 1 : 0);
+              if (burst.job_start) pace += last_first_width / 8 + 2;
               pace_checked++;
               if (spacing - pace < pace_slack_min) begin
                 pace_slack_min = spacing - pace;
@@ -499,6 +505,7 @@ module tb_hdr_fetch;
               end
             end
             last_first_ar = cycle;
+            last_first_width = burst.width;
           end
         end
       end
@@ -745,8 +752,8 @@ module tb_hdr_fetch;
         real rate = real'(job_pixels[id]) / real'(job_marker_cycle[id] - job_first_ar[id]);
         real group_rate = real'(job_groups[id]) /
             real'(job_last_group[id] - job_first_group[id] + 1);
-        $display("CSW_MEASURE job %0d pixels_per_cycle %0.2f groups_per_cycle %0.3f", id, rate,
-                 group_rate);
+        $display("CSW_MEASURE job %0d pixels_per_cycle %0.2f groups_per_cycle %0.3f marker_delay %0d",
+                 id, rate, group_rate, job_marker_cycle[id] - job_last_beat[id]);
       end
     end
   endtask
@@ -875,13 +882,28 @@ module tb_hdr_fetch;
         grp_ready_percent = 100;
         push_percent = 100;
         denoise_ready = 1'b1;
-        push_alone = 1'b1;
         marker_limit = MARKER_LIMIT;
+
+        // One at a time
         to_push.push_back(make_job(1, 1'b0, 1024, 96));
         to_push.push_back(make_job(2, 1'b0, 1024, 96));
         to_push.push_back(make_job(2, 1'b0, 256, 96));
         to_push.push_back(make_job(3, 1'b1, 1024, 8));
         to_push.push_back(make_job(1, 1'b0, 16, 200));
+        foreach (to_push[k]) to_push[k].alone = 1'b1;
+
+        // Back to back, across changes of width. A job behind one that runs at the read port
+        // (E = 3 or 4 with denoise) is left out, because pacing does not remove the backlog
+        // that it leaves.
+        to_push.push_back(make_job(1, 1'b0, 1024, 48));
+        to_push.push_back(make_job(1, 1'b0, 1024, 48));
+        to_push.push_back(make_job(2, 1'b0, 1024, 48));
+        to_push.push_back(make_job(2, 1'b0, 256, 48));
+        to_push.push_back(make_job(1, 1'b0, 1024, 48));
+        to_push.push_back(make_job(2, 1'b0, 1024, 48));
+        to_push.push_back(make_job(1, 1'b0, 48, 64));
+        to_push.push_back(make_job(2, 1'b0, 4000, 8));
+        to_push.push_back(make_job(1, 1'b0, 2048, 16));
       end
       TEST_FOLLOW: begin
         // A cut at the first previous-frame burst of row 2, then a clean job behind two cut
