@@ -125,8 +125,11 @@ Each lane follows the HDR interface specification, section Temporal denoise.
 Without temporal denoise the blend factor is forced to 256 and the motion
 index to 0. A factor of 256 gives ``p + (acc - p)``, which is acc whatever
 p is, so both kinds of job use one path and one row delay.
-``p * 256 + 128`` is a concatenation, so the rounding and the add of p are
-one adder on the product.
+The product stage leaves ``BLEND[kidx] * (acc - p)`` as two carry-save
+words from ``csw_hdr_multiply``, because the whole product in one stage was
+the worst path of the block. ``p * 256 + 128`` is a concatenation, so the
+output stage resolves the product, rounds and adds p in one three-input
+add.
 
 Pipeline
 --------
@@ -142,8 +145,8 @@ wait        read in flight, q delayed
 columns     read data, column sums of three rows, window shift
 motion      9-term sum (three column sums), ``acc - p``, ``msb(p)`` and its shift
 factor      ``kidx = min(M >> shift, 15)`` and ``BLEND[kidx]``
-product     25 x 9 signed product
-output      rounding add, word ``{kidx, clipped, ghost, out}`` into the FIFO
+product     25 x 9 signed product in carry-save form
+output      three-input rounding add, word ``{kidx, clipped, ghost, out}`` into the FIFO
 ==========  ======================================================================
 
 Every multiply and every add of 24 bits or more has a stage of its own. The
@@ -211,29 +214,29 @@ FIFO is never pushed while full and never holds more than its reservations,
 that no marker leaves without one having entered, and that the result groups
 of each job come in raster order from (0, 0).
 
-==================  ==================================================================
-Test                Content
-==================  ==================================================================
-``hdr-tnr-borders`` widths 16, 32, 48 and ``MAX_WIDTH`` (256) with heights 1 to 4,
-                    all with temporal denoise, then 8 random jobs
-``hdr-tnr-jobs``    40 jobs alternating temporal and non-temporal across the four
-                    sets, with empty jobs (flagged and not) between them, first back
-                    to back with no gap and ``res_ready`` high, then again with gaps
-                    and backpressure
-``hdr-tnr-errors``  48 jobs with read-error cuts at group 0, at the frame's last
-                    group, after the whole frame, at the first and last group of a
-                    row, one group into a row and at random groups, with gaps and
-                    backpressure and then with neither
-``hdr-tnr-random``  80 random jobs in four phases of random gap and backpressure
-                    rates, one in six cut by a read error, one in fifteen empty
-``hdr-tnr-rate``    ``MAX_WIDTH`` 4,096, no gaps, ``res_ready`` high: 1,024 x 16,
-                    4,096 x 8 and 16 x 64, each checked against the rate rule below
-``hdr-tnr-full``    ``MAX_WIDTH`` 4,096 (macros in the line buffers): rows of 4,096
-                    with heights 3, 1 and 2, a cut in row 2, a non-temporal job and
-                    6 random jobs
-``hdr-tnr-reset``   random jobs under random traffic, reset for 1 to 5 cycles six
-                    times, a group offered in the first cycle after each reset
-==================  ==================================================================
+====================  ==================================================================
+Test                  Content
+====================  ==================================================================
+``hdr-tnr-borders``   widths 16, 32, 48 and ``MAX_WIDTH`` (256) with heights 1 to 4,
+                      all with temporal denoise, then 8 random jobs
+``hdr-tnr-jobs``      40 jobs alternating temporal and non-temporal across the four
+                      sets, with empty jobs (flagged and not) between them, first back
+                      to back with no gap and ``res_ready`` high, then again with gaps
+                      and backpressure
+``hdr-tnr-errors``    48 jobs with read-error cuts at group 0, at the frame's last
+                      group, after the whole frame, at the first and last group of a
+                      row, one group into a row and at random groups, with gaps and
+                      backpressure and then with neither
+``hdr-tnr-random``    80 random jobs in four phases of random gap and backpressure
+                      rates, one in six cut by a read error, one in fifteen empty
+``hdr-tnr-rate``      ``MAX_WIDTH`` 4,096, no gaps, ``res_ready`` high: 1,024 x 16,
+                      4,096 x 8 and 16 x 64, each checked against the rate rule below
+``hdr-tnr-full``      ``MAX_WIDTH`` 4,096 (macros in the line buffers): rows of 4,096
+                      with heights 3, 1 and 2, a cut in row 2, a non-temporal job and
+                      6 random jobs
+``hdr-tnr-reset``     random jobs under random traffic, reset for 1 to 5 cycles six
+                      times, a group offered in the first cycle after each reset
+====================  ==================================================================
 
 ``MAX_WIDTH`` is 256 except where the table says 4,096. The random data mix
 fully random values, p of every magnitude with acc near it (so q, M and
@@ -249,6 +252,8 @@ Outside ``make test`` we also ran ``hdr-tnr-jobs``, ``hdr-tnr-errors`` and
 ``hdr-tnr-random`` (the last with ``MAX_WIDTH`` 128) with seeds 101 to 124,
 and ``hdr-tnr-borders``, ``hdr-tnr-reset`` and ``hdr-tnr-full`` with seeds
 201 to 212, each from its own random start state. All 108 runs passed.
+On commit ``4c475dc``, with the carry-save product, the seven tests passed
+again on their own seeds. The other seeds were not run again.
 
 The same testbench also built and passed ``hdr-tnr-borders`` in Verilator
 (``--binary --timing --assert``). No coverage was collected.
@@ -280,14 +285,15 @@ Timing
 
 ``make synth SYNTH_UNITS=csw_hdr_tnr SYNTH_BUILDS=hdr`` synthesizes the unit
 alone at the shipped size and the slow corner with the block's SDC. On
-commit ``5d831d0`` it gave 35,770 cells and 36 macros (4 for each q buffer
-and 28 for the centre row), with a worst setup slack of 976 ps at 2,604 ps
-before placement. The worst path runs from the ``mrg_row`` input, through
-the row-0 test that decides whether a step emits, into the reservation
-count. The 200 worst endpoints are all on paths from or to a port. The
-unit has not been laid out, and no gate-level run was made.
+commit ``4c475dc``, with the carry-save product, it gave 33,829 cells and 36
+macros (4 for each q buffer and 28 for the centre row), with a worst setup
+slack of 1,017 ps at 2,604 ps before placement. The worst path runs from
+the ``mrg_row`` input, through the row-0 test that decides whether a step
+emits, into the reservation count. The unit has not been laid out, and no
+gate-level run was made.
 
-We also ran the equivalence check of that netlist against the RTL through
+Before the carry-save product, on commit ``5d831d0``, we also ran the
+equivalence check of that netlist against the RTL through
 ``equiv_check`` of the tools include, once as it is and once with both
 designs held in reset for two cycles, each with the default budget of 900
 seconds. Neither gave an answer (exit 2). The first found no relation
