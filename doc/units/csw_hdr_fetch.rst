@@ -106,11 +106,13 @@ A burst counts as outstanding from its load into the address register to its
 last R beat, so the count at the port is never higher.
 
 Pacing. The first burst of a slice of n pixels is handed over no sooner than
-n / 8 cycles after the handover of the first burst of the slice before, or
-n / 8 + 1 cycles when the slice starts a row, job boundaries included. A
-gap counter starts at the handover and holds at 0 while a first burst waits
-in the register. The register adds a cycle, so a first burst is loaded when
-the gap reaches the spacing less one.
+n / 8 cycles after the handover of the first burst of the slice before. The
+spacing is one cycle longer when the slice starts a row, and when it starts
+a job it is longer again by ``W / 8 + 2`` cycles, W being the width of the
+job of the slice before. A 10-bit gap counter starts at the handover,
+holds at 0 while a first burst waits in the register and stops at 1,023.
+The register adds a cycle, so a first burst is loaded when the gap reaches
+the spacing less one.
 
 The extra cycle at a row start matches the spare cycle that the denoise
 unit spends at the end of every row. A job that reads faster than the lanes
@@ -120,11 +122,18 @@ alone, the ring gained a group of backlog per row, and a 1,024 x 256 job
 completed 560 cycles after its last read beat instead of 306
 (``make test-hdr-measure-latency``).
 
-Pacing does not count the drain that the denoise unit runs after each
-job's marker (``WIDTH / 8 + 2`` cycles of the job before). A job pushed
-right behind another therefore starts with that backlog in the ring. Over a
-run of such jobs the backlog adds up, and only the 64 slots of the ring
-bound it.
+The wait at a job start covers the marker and the drain that the denoise
+unit runs after it, so a job pushed right behind another does not start
+with that drain as backlog in the ring. A job cut by a read error has no
+drain, and the job after it then starts its reads a little late.
+
+Pacing counts issue, not the groups that leave. A job that runs at the
+read port (E = 3 or 4 with denoise) leaves its groups well behind its
+issue, and an E = 1 or 2 job without denoise pushed right behind it keeps
+that lag as backlog in the ring. In a top-level run with a copy of the
+testbench that pushed an E = 4 job with denoise (1,024 x 8) and then two
+E = 1 or two E = 2 jobs of 1,024 x 256 back to back, the two later jobs
+completed 463 to 472 cycles after their last read beat, against 400.
 
 Landing ring
 ------------
@@ -273,8 +282,9 @@ Test                       Contents
 ``hdr-fetch-random``       120 random jobs with bad descriptors and read errors
 ``hdr-fetch-fast``         the same mix at a read latency of 0 to 3 cycles with no AR or
                            R stalls, so freed slots are refilled at once
-``hdr-fetch-rows``         jobs pushed one at a time, E = 1 and 2 without denoise at
-                           1,024 x 96 and 256 x 96, E = 3 with it and 16 x 200, read
+``hdr-fetch-rows``         E = 1 and 2 without denoise at 1,024 x 96 and 256 x 96, E = 3
+                           with it and 16 x 200, pushed one at a time, then nine jobs
+                           without denoise of widths 48 to 4,000 back to back, read
                            latency 120, ``grp_ready`` driven as the denoise unit drives
                            it, and a limit of 40 cycles from a job's last R beat to its
                            marker
@@ -298,7 +308,7 @@ Job (1,024 x 32)             Latency 120   Latency 253   Groups a cycle
 E = 1, no denoise            7.69          7.46          0.992
 E = 2, no denoise            7.68          7.32          0.992
 E = 3, temporal denoise      3.16          3.04          0.401
-E = 4, temporal denoise      2.61          2.54          0.334
+E = 4, temporal denoise      2.63          2.54          0.334
 ===========================  ============  ============  ===============
 
 The group rates are at latency 120. E = 3 and 4 with denoise run at the read
@@ -308,14 +318,16 @@ the edge that took its last R beat, as in the table above, and the closest
 slice starts were exactly as far apart as the pacing rule allows. E = 1 and
 2 give 128 groups in 129 cycles a row, because of the spare cycle.
 
-In ``hdr-fetch-rows`` the longest delay from a job's last R beat to its
-marker was 22 cycles: the last slice's 16 groups, the five edges from its
-last beat to its first group, and the row's spare cycle. The limit of 40
+In ``hdr-fetch-rows`` the delay from a job's last R beat to its marker was
+22 cycles for every job alone except the 16-pixel one (8): the last slice's
+16 groups, the five edges from its last beat to its first group, and the
+row's spare cycle. Back to back it was 22 to 34 cycles. The limit of 40
 leaves about one slice more, and a backlog that grows by a group a row
-passes it after about 18 rows. The RTL before the row-start cycle gave 116
-cycles in the same test, run with a copy of the testbench whose spacing
-check was set back to n / 8. The RTL before and after both pass
-``hdr-fetch-follow``.
+passes it after about 18 rows. Without the row-start cycle the RTL gave
+116 cycles for the jobs alone. With the row-start cycle but without the
+wait at a job start it gave 151 to 450 cycles for the jobs back to back.
+Both were run with copies of the testbench whose spacing check matched
+that RTL. All three versions pass ``hdr-fetch-follow``.
 
 At latency 253 one burst holds its count for about 262 cycles for 8 beats,
 so 32 outstanding bursts keep the port about 97% busy. This is why E = 2
@@ -323,7 +335,7 @@ drops to 7.32 pixels a cycle there.
 
 Synthesis of the unit alone at the slow corner
 (``make synth SYNTH_UNITS=csw_hdr_fetch SYNTH_BUILDS=hdr``) on commit
-``6c951fd`` meets 384 MHz with a worst slack of 708 ps in 31,751 cells and
+``4c475dc`` meets 384 MHz with a worst slack of 663 ps in 32,194 cells and
 32 macros. The worst path runs from the landing register's slot number to
 the landed and failed bits.
 
