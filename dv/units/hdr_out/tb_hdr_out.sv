@@ -156,6 +156,10 @@ module tb;
   bit w_in_burst = 1'b0;
   bit reset_pending = 1'b0;
   bit push_now = 1'b0;  // push at the next chance whatever the random gap
+  bit push_after_marker = 1'b0;  // push each job only after the marker of the one before
+  int markers_taken = 0;
+  longint marker_cycle = 0;
+  int push_delay = 0;
   int error_percent = 5;
   int awready_percent = 70;
   int wready_percent = 70;
@@ -253,6 +257,10 @@ module tb;
     cycle <= cycle + 1;
     if (rst_n && job_push && job_ready) contexts_pushed <= contexts_pushed + 1;
     if (rst_n && res_valid && res_ready) items_taken <= items_taken + 1;
+    if (rst_n && res_valid && res_ready && res_marker) begin
+      markers_taken <= markers_taken + 1;
+      marker_cycle  <= cycle;
+    end
     if (rst_n && res_valid && !res_ready && !res_marker && MODE == 1 && first_beat_time >= 0)
       stall_cycles <= stall_cycles + 1;
   end
@@ -261,8 +269,11 @@ module tb;
     forever begin
       @(negedge clk);
       if (!reset_pending && contexts_pushed < jobs.size() && job_ready &&
-          (push_now || ($urandom % 100) < push_percent)) begin
+          (push_after_marker ?
+           (contexts_pushed == markers_taken && cycle - marker_cycle > push_delay) :
+           (push_now || ($urandom % 100) < push_percent))) begin
         push_now = 1'b0;
+        push_delay = $urandom % 4;
         job_push = 1'b1;
         job_out_base = jobs[contexts_pushed].base;
         job_out_stride = jobs[contexts_pushed].stride;
@@ -554,6 +565,19 @@ module tb;
         $display("CSW_MEASURE hdr-out most bursts outstanding %0d", outstanding_max);
         if (outstanding_max != 32)
           fail($sformatf("at most %0d bursts outstanding, expected the limit of 32", outstanding_max));
+      end
+      5: begin
+        // Each job pushed 1 to 4 cycles after the previous marker was taken
+        // at the port, with groups always offered and the memory always
+        // ready. One of the four delays pushes in the cycle in which the
+        // marker leaves the skid buffer and frees the job context.
+        awready_percent = 100;
+        wready_percent = 100;
+        bvalid_percent = 100;
+        res_valid_percent = 100;
+        push_after_marker = 1'b1;
+        for (int j = 0; j < JOBS; j++) add_random_job(10, 20);
+        wait_done();
       end
       default: begin
         // Write errors on a third of the bursts, short and cut jobs, empty

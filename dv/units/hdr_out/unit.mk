@@ -10,13 +10,15 @@ HDR_OUT_MODE_rate := -GMODE=1
 HDR_OUT_MODE_reset := -GMODE=2 -GJOBS=60
 HDR_OUT_MODE_errors := -GMODE=3 -GJOBS=200
 HDR_OUT_MODE_backlog := -GMODE=4 -GJOBS=12
+HDR_OUT_MODE_handover := -GMODE=5 -GJOBS=80
 HDR_OUT_SEED_random := 61
 HDR_OUT_SEED_rate := 62
 HDR_OUT_SEED_reset := 63
 HDR_OUT_SEED_errors := 64
 HDR_OUT_SEED_backlog := 65
+HDR_OUT_SEED_handover := 66
 
-HDR_OUT_TESTS := $(foreach mode,random rate reset errors backlog,hdr-out-$(mode))
+HDR_OUT_TESTS := $(foreach mode,random rate reset errors backlog handover,hdr-out-$(mode))
 TESTS += $(HDR_OUT_TESTS)
 
 $(addprefix test-,$(HDR_OUT_TESTS)): test-hdr-out-%:
