@@ -21,7 +21,7 @@ Port                    Dir   Width  Use
 ``job_push``            in    1      dispatch strobe, only while ``job_ready``
 ``job_out_base``        in    40     ``OUT``, a multiple of 256
 ``job_out_stride``      in    24     ``OUT_STRIDE``, a multiple of 256
-``job_ready``           out   1      the context FIFO has room
+``job_ready``           out   1      fewer than eight jobs are held
 ``res_*``               in    284    result groups and markers of csw_hdr_tnr
 ``res_ready``           out   1      registered, from the input skid buffer
 ``m_axi_aw*``           out   40     output bursts, ID 0
@@ -40,18 +40,27 @@ Port                    Dir   Width  Use
 Job context
 -----------
 
-A pushed job's ``OUT`` and ``OUT_STRIDE`` wait in an eight-entry context
-FIFO. The group intake reads the head and the job's marker pops it.
-``job_ready`` is the FIFO's room gated with ``rst_n``. A job past its marker
-holds an entry of the summary FIFO in csw_write_retire instead, and a marker
-is taken only while that FIFO has room.
+The current job's ``OUT`` and ``OUT_STRIDE`` are held in registers, and the
+jobs pushed behind it wait in a seven-entry context FIFO. The job's marker
+frees the registers, and in the same cycle they take the FIFO's head, or the
+job being pushed when the FIFO is empty. A job pushed while the registers
+are free goes straight into them, so it is ready for a group in the next
+cycle. The unit holds at most eight jobs, and ``job_ready`` is the FIFO's
+room gated with ``rst_n``. A job past its marker holds an entry of the
+summary FIFO in csw_write_retire instead, and a marker is taken only while
+that FIFO has room.
+
+We keep the current job out of the FIFO because the FIFO's read multiplexer
+in front of the 40-bit row base add was the unit's worst path in the whole
+block. A depth that is not a power of two makes synthesis warn that the
+FIFO's read can pass its end, which the wrapping pointers never do.
 
 Addresses
 ---------
 
-A row base register is loaded from the context at the job's first group and
-steps by ``OUT_STRIDE`` after every group with ``res_last``, so no multiplier
-is needed. A group is written at the row base plus 4 times its column. Every
+The row base register is loaded with ``OUT`` when a job enters the context
+registers and steps by ``OUT_STRIDE`` after every group with ``res_last``, so
+no multiplier is needed. A group is written at the row base plus 4 times its column. Every
 row starts on a 256-byte boundary, so column bits 5:3 give the beat's place
 in its block.
 
@@ -113,7 +122,7 @@ retires as soon as the job ahead of it has retired.
 Reset
 -----
 
-Every valid bit, FIFO, the open burst, the row base flag, the beat index,
+Every valid bit, FIFO, the open burst, the context valid bit, the beat index,
 the tallies and totals, the write error flag and the retirement valid are
 reset. ``job_ready``, ``res_ready``, ``awvalid``, ``wvalid``, ``bready`` and
 ``retire_valid`` are gated with ``rst_n``, so they are low in every cycle in
@@ -164,6 +173,9 @@ Test                   Content
                        them, write errors on 30% of the bursts
 ``hdr-out-backlog``    12 random jobs at full rate with 500 to 600 cycles of write
                        latency, which fills the retirement queue
+``hdr-out-handover``   80 random jobs, each pushed 1 to 4 cycles after the marker of
+                       the job before is taken, groups always offered and the memory
+                       always ready
 =====================  =============================================================
 
 =============================  ===========================================  ==============
@@ -180,13 +192,35 @@ with four planted faults,
 and each failed: a 33-entry retirement queue (``hdr-out-backlog``), and
 ``bready`` held high, the high-motion compare against 14 and a block end
 only in odd blocks (``hdr-out-random``).
-The top-level HDR tests have not been run with this unit, because the other
-units were not yet in place.
+``hdr-out-handover`` pushes every job into an empty context FIFO, so each
+job goes straight into the context registers. A probe bound to the unit for
+one run (not part of ``make test``) counted 16 of its 80 jobs pushed in the
+cycle in which the marker before them freed the registers and 64 pushed
+while the registers were free. The first group of such a job reaches the
+intake two cycles after its push at the earliest, so no test has a group in
+the cycle right after a push that went straight into the registers.
+
+With the job context in registers (commit ``28ce1b5``), the other five
+unit tests and the top-level HDR tests ``hdr-smoke``, ``hdr-random``,
+``hdr-mixed``, ``hdr-widths``, ``hdr-measure-e2``, ``hdr-measure-e3t`` and
+``hdr-measure-e4t`` passed, with the rate and backlog results in the table
+unchanged. The other seeds and the planted faults were not run again.
 
 Timing
 ------
 
-``make synth SYNTH_UNITS=csw_hdr_out SYNTH_BUILDS=hdr`` on commit ``95e95e8``
-gave 25,136 cells and a worst setup slack of 1,139 ps at 2,604 ps, before
+``make synth SYNTH_UNITS=csw_hdr_out SYNTH_BUILDS=hdr`` on commit ``28ce1b5``
+gave 23,538 cells and a worst setup slack of 1,155 ps at 2,604 ps, before
 placement, on a path from ``job_push`` into the context FIFO. The beat FIFO
-is 4,096 bits of flops. The unit has not been laid out.
+is 4,096 bits of flops.
+
+In ``make synth-hdr`` on commit ``94a91df``, with the current job read from
+the head of an eight-entry FIFO, the unit's worst path ran from the FIFO's
+head pointer through its read multiplexer and the 40-bit row base add into
+``row_base_reg``, at -17.1 ps, and other whole-block runs had put it as low
+as -432 ps. On commit ``28ce1b5`` the same target placed no endpoint of the
+unit among its 200 worst, the last of which had 203 ps. Timed again by
+hand from that run's netlist with the same constraints (no make target),
+the unit's worst path is the
+row base add from ``row_base_reg`` to itself, at 317 ps. The unit has not
+been laid out.
