@@ -11,9 +11,9 @@ The unit is four modules. ``csw_hdr_merge`` holds the stall control, the
 context pipeline, the parameter selection and the output skid buffer.
 ``csw_hdr_merge_lane`` linearizes the exposures of one pixel and forms the
 knee factors, and ``csw_hdr_merge_pair`` blends one exposure pair. Each lane
-holds ``EXPOSURES - 1`` pair instances in a chain. ``csw_hdr_merge_multiply``
-is the carry-save multiplier that the lane and the pair use for all their
-products.
+holds ``EXPOSURES - 1`` pair instances in a chain. ``csw_hdr_multiply`` is
+the carry-save multiplier that the lane and the pair use for all their
+products, and that the denoise blend also uses.
 
 Ports
 -----
@@ -76,7 +76,7 @@ Some points of the arithmetic that are not obvious from the specification:
   ``alpha * (s - acc)`` as one 35-bit add and keeps bits 31 to 8. This equals
   ``acc + ((alpha * (s - acc) + 128) >> 8)`` with the arithmetic shift, and
   the result always lies in 24 bits.
-* ``csw_hdr_merge_multiply`` forms one row per bit of the narrower operand
+* ``csw_hdr_multiply`` forms one row per bit of the narrower operand
   and reduces the rows with 3:2 compressors, 16 rows in six levels and 9 rows
   in four. The rows of the blend hold ``s - acc`` sign extended to 35 bits and
   are summed modulo 2^35, which is exact because the product fits in 35 bits.
@@ -209,7 +209,7 @@ Test                        Content
 ``hdr-merge-reset``         random jobs with reset for 1 to 5 cycles six times in
                             mid-traffic, and a group offered in the first cycle
                             after each reset
-``hdr-merge-multiply``      ``csw_hdr_merge_multiply`` alone in the gain, slope and
+``hdr-merge-multiply``      ``csw_hdr_multiply`` alone in the gain, slope and
                             blend shapes, 1,000 vectors that cross single bits, all
                             ones and their neighbours, then 199,000 random ones,
                             each sum of the two words against the plain product
@@ -237,14 +237,15 @@ start at ``grp_set`` or ``param_sets``, which carry 30% of the period as input
 delay. The worst runs from ``grp_set`` through the set select and the black
 level subtract into stage 1.
 
-In ``make synth-hdr`` on commit ``94a91df`` the worst path of the merge had a
-slack of 250 ps. It starts at the group output register of csw_hdr_fetch and
-ends in stage 1. No register of the multiplies or of the adds that resolve
-them was among the 200 worst endpoints of that run, the last of which had
-306 ps. On commit ``1f733a0``, with whole 16 x 20 multiplies in stage 2,
-the same target had missed by 221 ps, because synthesis built the final add
-of each product as a ripple chain about 25 full adders long. The carry-save words cost about 2,400
-registers in the unit.
+In ``make synth-hdr`` on commit ``28ce1b5`` no endpoint of the merge was
+among the 200 worst, the last of which had 203 ps. Timed again by hand from
+that run's netlist with the same constraints (no make target), the worst
+path of the merge had a slack of 260 ps. It starts at the group output
+register of csw_hdr_fetch and ends in stage 1. On commit ``1f733a0``, with
+whole 16 x 20 multiplies in stage 2, the same target had missed by 221 ps,
+because synthesis built the final add of each product as a ripple chain
+about 25 full adders long. The carry-save words cost about 2,400 registers
+in the unit.
 
 The unit has not been laid out. No equivalence check of the carry-save
 multiplies against the earlier RTL has been run. A SAT proof of each of the
