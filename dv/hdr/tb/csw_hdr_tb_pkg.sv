@@ -939,10 +939,14 @@ package csw_hdr_tb_pkg;
       return d;
     endfunction
 
-    function csw_hdr_desc random_desc(int max_width = 512, int max_height = 12);
+    // The frames are placed for the height drawn here, so a caller that needs a
+    // taller job asks for it through min_height.
+    function csw_hdr_desc random_desc(int max_width = 512, int max_height = 12,
+                                      int min_height = 1);
       csw_hdr_desc d;
       d = new_desc($urandom_range(1, 4), $urandom_range(0, 1), 16 * $urandom_range(1, max_width / 16),
-                   $urandom_range(1, max_height), $urandom_range(0, 3), $urandom_range(0, 3));
+                   $urandom_range(min_height, max_height), $urandom_range(0, 3),
+                   $urandom_range(0, 3));
       return d;
     endfunction
 
@@ -1551,9 +1555,8 @@ package csw_hdr_tb_pkg;
       configure_all(1);
       set_backpressure(1);
       for (int i = 0; i < count; i++) begin
-        csw_hdr_desc d = random_desc(320, 8);
+        csw_hdr_desc d = random_desc(320, 8, 2);
         if (i % 3 == 0) apply_channels();
-        if (d.height < 2) d.height = 2;
         next_fail_position = (i % 3 == 2) ? FAIL_NONE : FAIL_RANDOM;
         submit(d);
       end
@@ -1611,8 +1614,7 @@ package csw_hdr_tb_pkg;
         csw_hdr_desc clean;
         if (i % 4 == 0) apply_channels();
         for (int k = 0; k < 2; k++) begin
-          csw_hdr_desc failed = random_desc(320, 8);
-          if (failed.height < 2) failed.height = 2;
+          csw_hdr_desc failed = random_desc(320, 8, 2);
           next_fail_position = FAIL_RANDOM;
           submit(failed);
         end

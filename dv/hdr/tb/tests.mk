@@ -13,7 +13,7 @@ HDR_TOP_TESTS := registers:301 smoke:302 random:303 mixed:304 queue-overflow:305
   bad-descriptor:306 locked-set:307 read-error:308 read-error-edges:309 write-error:310 \
   unmapped:311 reset:312 alternate:313 widths:314 barrier:315 scene-static:316 \
   scene-noise:317 scene-moving:318 measure-e2:319 measure-e3t:320 measure-e4t:321 \
-  measure-latency:322 read-error-backlog:323 read-error-long:1019 read-error-follow:325
+  measure-latency:322 read-error-backlog:323 read-error-long:324 read-error-follow:325
 hdr_name = $(word 1,$(subst :, ,$(1)))
 hdr_seed = $(word 2,$(subst :, ,$(1)))
 
