@@ -448,4 +448,5 @@ Measured from the first read request to the completion record, with
   temporal denoise at 253 cycles: at least 2.4.
 * A job completes within ``WIDTH / 8 + 272`` cycles of its last read beat
   (400 at 1,024 pixels) at 120 cycles of read and write latency, for every
-  E, with and without temporal denoise.
+  E, with and without temporal denoise. The bound is for a job that runs
+  alone in the block.

@@ -104,13 +104,16 @@ in the same cycle. Slots are freed in order when the slice's last group
 leaves, and the ring is shared by every job alike.
 
 A slice is issued only when the ring has a slot for each of its bursts and
-fewer than 32 bursts are outstanding. Issue is paced to the lanes: the
-first burst of a slice of n pixels goes out no sooner than n / 8 cycles
-after the first burst of the slice before, so a job that reads faster than
-its lanes consume (E = 1 without denoise) does not fill the ring ahead of
-them and delay its completion. The spacing is counted between the AR
-handshakes of the two first bursts, across job boundaries, and n is the pixel
-count of the later slice. The limit of 32 outstanding bursts is checked burst
+fewer than 32 bursts are outstanding. Issue is paced to the denoise unit's
+intake: the first burst of a slice of n pixels goes out no sooner than
+n / 8 cycles after the first burst of the slice before, n / 8 + 1 cycles
+when the slice starts a row (the spare cycle at each row end), and
+n / 8 + W / 8 + 3 cycles when it starts a job, W being the width of the job
+of the slice before (its marker and last-row drain). A job that reads faster
+than its lanes consume (E = 1 or 2 without denoise) therefore does not fill
+the ring ahead of them and delay its completion. The spacing is counted
+between the AR handshakes of the two first bursts, and n is the pixel count
+of the later slice. The limit of 32 outstanding bursts is checked burst
 by burst, and a burst counts from its load into the AR register. The next
 job's reads start once the job before has issued its last slice.
 
