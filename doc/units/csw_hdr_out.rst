@@ -204,7 +204,17 @@ With the job context in registers (commit ``28ce1b5``), the other five
 unit tests and the top-level HDR tests ``hdr-smoke``, ``hdr-random``,
 ``hdr-mixed``, ``hdr-widths``, ``hdr-measure-e2``, ``hdr-measure-e3t`` and
 ``hdr-measure-e4t`` passed, with the rate and backlog results in the table
-unchanged. The other seeds and the planted faults were not run again.
+unchanged, and ``make mutants MUTANTS="M73 M74 M75 M76 M77"`` killed the
+four rows of the unit and proved M77 equivalent again. The other seeds and
+the four planted faults above were not run again.
+
+To show that the context registers change nothing at the ports, we also ran
+the unit testbench by hand on a wrapper that holds this RTL and that of
+commit ``94a91df`` side by side, on the same inputs, and compares every
+output of the two in every cycle. The six modes on their own seeds and
+seeds 7 to 10 in four of them gave no difference, and a row base step
+planted wrong in a copy of the new RTL gave 188. The wrapper is not part of
+``make test``.
 
 Timing
 ------
