@@ -211,9 +211,10 @@ the four planted faults above were not run again.
 To show that the context registers change nothing at the ports, we also ran
 the unit testbench by hand on a wrapper that holds this RTL and that of
 commit ``94a91df`` side by side, on the same inputs, and compares every
-output of the two in every cycle. The six modes on their own seeds and
-seeds 7 to 10 in four of them gave no difference, and a row base step
-planted wrong in a copy of the new RTL gave 188. The wrapper is not part of
+output of the two in every cycle. The six modes on their own seeds, and
+the random, reset, errors and handover modes once more on seeds 7 to 10
+(one seed each), gave no difference. A row base step planted wrong in a
+copy of the new RTL made 188 cycles differ. The wrapper is not part of
 ``make test``.
 
 Timing
