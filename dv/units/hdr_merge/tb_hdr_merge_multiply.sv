@@ -29,7 +29,7 @@ module tb;
   wire [34:0] blend_sum;
   wire [34:0] blend_carry;
 
-  csw_hdr_merge_multiply #(
+  csw_hdr_multiply #(
       .A_WIDTH(20),
       .B_WIDTH(16),
       .WIDTH(36),
@@ -41,7 +41,7 @@ module tb;
       .carry(gain_carry)
   );
 
-  csw_hdr_merge_multiply #(
+  csw_hdr_multiply #(
       .A_WIDTH(16),
       .B_WIDTH(16),
       .WIDTH(32),
@@ -53,7 +53,7 @@ module tb;
       .carry(slope_carry)
   );
 
-  csw_hdr_merge_multiply #(
+  csw_hdr_multiply #(
       .A_WIDTH(25),
       .B_WIDTH(9),
       .WIDTH(35),
