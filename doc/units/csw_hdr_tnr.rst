@@ -292,6 +292,15 @@ the ``mrg_row`` input, through the row-0 test that decides whether a step
 emits, into the reservation count. The unit has not been laid out, and no
 gate-level run was made.
 
+In ``make synth-hdr`` on commit ``94a91df`` the blend product was the
+block's worst path, from ``factor_reg`` to ``product_reg[31:30]`` in lanes
+0, 7, 6 and 1 (-90.5 to -19.1 ps), because synthesis built the product's
+final add as a ripple chain. On commit ``28ce1b5``, with the product in
+carry-save form, no endpoint of the unit was among the 200 worst of that
+target, the last of which had 203 ps. The latency, the 12-entry FIFO and
+the credits are unchanged, and ``make test-hdr-tnr-rate`` gave the same
+results as before.
+
 Before the carry-save product, on commit ``5d831d0``, we also ran the
 equivalence check of that netlist against the RTL through
 ``equiv_check`` of the tools include, once as it is and once with both
