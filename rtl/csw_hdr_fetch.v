@@ -212,7 +212,6 @@ module csw_hdr_fetch #(
   // LANDING RING
   wire                            slot_free;
   wire [                     2:0] free_count;
-  wire [          SLOT_WIDTH-1:0] head_slot;
   wire [               SLOTS-1:0] slot_landed;
   wire [               SLOTS-1:0] slot_failed;
   wire [               BANKS-1:0] bank_rd_en;
@@ -228,7 +227,6 @@ module csw_hdr_fetch #(
       .slot_free(slot_free),
       .free_count(free_count),
       .slots_free(slots_free),
-      .head_slot(head_slot),
       .slot_landed(slot_landed),
       .slot_failed(slot_failed),
       .r_fire(r_fire),
@@ -259,7 +257,6 @@ module csw_hdr_fetch #(
       .job_width(group_context[CTX_WIDTH+:DIM_WIDTH]),
       .job_height(group_context[CTX_HEIGHT+:DIM_WIDTH]),
       .job_pop(group_pop),
-      .head_slot(head_slot),
       .slot_landed(slot_landed),
       .slot_failed(slot_failed),
       .slot_free(slot_free),

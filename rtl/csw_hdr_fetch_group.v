@@ -24,7 +24,6 @@ module csw_hdr_fetch_group #(
     output wire                                job_pop,
 
     // RING
-    input  wire [                    $clog2(`CSW_HDR_RING_SLOTS)-1:0] head_slot,
     input  wire [                            `CSW_HDR_RING_SLOTS-1:0] slot_landed,
     input  wire [                            `CSW_HDR_RING_SLOTS-1:0] slot_failed,
     output wire                                                       slot_free,
@@ -92,29 +91,62 @@ module csw_hdr_fetch_group #(
   reg [COORD_WIDTH-1:0] row_reg;
   reg [SLICE_WIDTH-1:0] slice_reg;
   reg [GROUP_WIDTH-1:0] group_reg;
+  reg [SLOT_WIDTH-1:0] head_reg;  // first slot of the slice
 
   // SLICE SHAPE
-  wire full_slice = |remaining_reg[DIM_WIDTH-1:7];
-  wire row_end = !(|remaining_reg[DIM_WIDTH-1:8]) && (!remaining_reg[7] || !(|remaining_reg[6:0]));
-  wire [3:0] slice_units = full_slice ? 4'd8 : {1'b0, remaining_reg[6:4]};
-  wire [2:0] prev_bursts = temporal_reg ? ((slice_units > 4'd4) ? 3'd2 : 3'd1) : 3'd0;
-  wire [2:0] slice_bursts = exposures_reg + prev_bursts;
-  wire [GROUP_WIDTH:0] last_group = {slice_units, 1'b0} - 5'd1;
-  wire slice_last_group = ({1'b0, group_reg} == last_group);
+  // The shape of the slice is kept in registers, loaded with the walk, so the landed check
+  // starts from flops.
+  reg row_end_reg;
+  reg last_row_reg;
+  reg [2:0] bursts_reg;
+  reg [GROUP_WIDTH-1:0] last_group_reg;
+  reg [SLOT_WIDTH-1:0] last_slot_reg;
+
+  function [GROUP_WIDTH+3:0] slice_shape;  // {row end, bursts, last group}
+    input [DIM_WIDTH-1:0] remaining;
+    input [EXP_WIDTH-1:0] exposures;
+    input temporal;
+    reg full;
+    reg [3:0] unit_count;
+    reg [2:0] prev_bursts;
+    begin
+      full = |remaining[DIM_WIDTH-1:7];
+      unit_count = full ? 4'd8 : {1'b0, remaining[6:4]};
+      prev_bursts = temporal ? ((unit_count > 4'd4) ? 3'd2 : 3'd1) : 3'd0;
+      slice_shape = {
+        !(|remaining[DIM_WIDTH-1:8]) && (!remaining[7] || !(|remaining[6:0])),
+        exposures + prev_bursts,
+        {unit_count[2:0], 1'b0} - 4'd1
+      };
+    end
+  endfunction
+
+  wire [DIM_WIDTH-1:0] next_remaining = row_end_reg ? width_reg :
+      remaining_reg - SLICE_PIXELS[DIM_WIDTH-1:0];
+  wire [DIM_WIDTH-1:0] next_rows_left = row_end_reg ?
+      rows_left_reg - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1} : rows_left_reg;
+  wire [GROUP_WIDTH+3:0] next_shape = slice_shape(next_remaining, exposures_reg, temporal_reg);
+  wire next_row_end = next_shape[GROUP_WIDTH+3];
+  wire [2:0] next_bursts = next_shape[GROUP_WIDTH+2:GROUP_WIDTH];
+  wire [SLOT_WIDTH-1:0] next_head = head_reg + {{(SLOT_WIDTH - 3) {1'b0}}, bursts_reg};
+  wire [GROUP_WIDTH+3:0] take_shape = slice_shape(job_width, job_exposures, job_temporal);
+  wire take_row_end = take_shape[GROUP_WIDTH+3];
+  wire [2:0] take_bursts = take_shape[GROUP_WIDTH+2:GROUP_WIDTH];
+  wire [DIM_WIDTH-1:0] take_rows_left = job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
+
+  wire slice_last_group = (group_reg == last_group_reg);
   wire prev_half = group_reg[3];
 
   // SLICE STATUS
   // Bursts land in slot order, so the slice has landed once its last slot has.
-  wire [SLOT_WIDTH-1:0] last_slot = head_slot + {{(SLOT_WIDTH - 3) {1'b0}}, slice_bursts} -
-      {{(SLOT_WIDTH - 1) {1'b0}}, 1'b1};
-  wire slice_landed = slot_landed[last_slot];
+  wire slice_landed = slot_landed[last_slot_reg];
 
   reg [7:0] window_failed;
   integer stream;
 
   always @(*) begin
     for (stream = 0; stream < 8; stream = stream + 1) begin
-      window_failed[stream] = slot_failed[head_slot+stream[SLOT_WIDTH-1:0]];
+      window_failed[stream] = slot_failed[head_reg+stream[SLOT_WIDTH-1:0]];
     end
   end
 
@@ -140,13 +172,35 @@ module csw_hdr_fetch_group #(
   wire fail_group = running && !error_reg && group_failed;
   wire drain_slice = running && error_reg;
   wire slice_end = (read_group && slice_last_group) || drain_slice;
-  wire job_end = slice_end && row_end && (rows_left_reg == {DIM_WIDTH{1'b0}});
+  wire job_end = slice_end && last_row_reg;
   wire send_marker = (state_reg == STATE_MARKER) && job_issued && credit;
   wire take = (state_reg == STATE_IDLE) && job_valid;
 
-  assign slot_free = slice_end;
-  assign free_count = slice_bursts;
   assign job_pop = send_marker;
+
+  // SLOT FREE
+  // The free of a finished slice reaches the ring a cycle later, which keeps the landed and
+  // failed bit clears and the free pointer off the landed check. The walk moves its own head
+  // at once, so the next slice can read in the next cycle.
+  reg free_reg;
+  reg [2:0] free_count_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_reg <= 1'b0;
+    end else begin
+      free_reg <= slice_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slice_end) begin
+      free_count_reg <= bursts_reg;
+    end
+  end
+
+  assign slot_free  = free_reg;
+  assign free_count = free_count_reg;
 
   // JOB STATE
   always @(posedge clk) begin
@@ -180,6 +234,14 @@ module csw_hdr_fetch_group #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg <= {SLOT_WIDTH{1'b0}};
+    end else if (slice_end) begin
+      head_reg <= next_head;
+    end
+  end
+
+  always @(posedge clk) begin
     if (take) begin
       exposures_reg <= job_exposures;
       format_reg <= job_format;
@@ -188,19 +250,30 @@ module csw_hdr_fetch_group #(
       set_reg <= job_set;
       width_reg <= job_width;
       remaining_reg <= job_width;
-      rows_left_reg <= job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
+      rows_left_reg <= take_rows_left;
       row_reg <= {COORD_WIDTH{1'b0}};
       slice_reg <= {SLICE_WIDTH{1'b0}};
       group_reg <= {GROUP_WIDTH{1'b0}};
+      row_end_reg <= take_row_end;
+      last_row_reg <= take_row_end && (take_rows_left == {DIM_WIDTH{1'b0}});
+      bursts_reg <= take_bursts;
+      last_group_reg <= take_shape[GROUP_WIDTH-1:0];
+      last_slot_reg <= head_reg + {{(SLOT_WIDTH - 3) {1'b0}}, take_bursts} -
+          {{(SLOT_WIDTH - 1) {1'b0}}, 1'b1};
     end else if (slice_end) begin
       group_reg <= {GROUP_WIDTH{1'b0}};
-      if (row_end) begin
-        remaining_reg <= width_reg;
-        rows_left_reg <= rows_left_reg - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
-        row_reg <= row_reg + {{(COORD_WIDTH - 1) {1'b0}}, 1'b1};
+      remaining_reg <= next_remaining;
+      rows_left_reg <= next_rows_left;
+      row_end_reg <= next_row_end;
+      last_row_reg <= next_row_end && (next_rows_left == {DIM_WIDTH{1'b0}});
+      bursts_reg <= next_bursts;
+      last_group_reg <= next_shape[GROUP_WIDTH-1:0];
+      last_slot_reg <= next_head + {{(SLOT_WIDTH - 3) {1'b0}}, next_bursts} -
+          {{(SLOT_WIDTH - 1) {1'b0}}, 1'b1};
+      if (row_end_reg) begin
+        row_reg   <= row_reg + {{(COORD_WIDTH - 1) {1'b0}}, 1'b1};
         slice_reg <= {SLICE_WIDTH{1'b0}};
       end else begin
-        remaining_reg <= remaining_reg - SLICE_PIXELS[DIM_WIDTH-1:0];
         slice_reg <= slice_reg + {{(SLICE_WIDTH - 1) {1'b0}}, 1'b1};
       end
     end else if (read_group) begin
@@ -214,10 +287,10 @@ module csw_hdr_fetch_group #(
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_read
-      wire [BANK_WIDTH-1:0] bank_stream = bank[BANK_WIDTH-1:0] - head_slot[BANK_WIDTH-1:0];
-      wire [BANK_WIDTH:0] bank_sum = {1'b0, head_slot[BANK_WIDTH-1:0]} + {1'b0, bank_stream};
+      wire [BANK_WIDTH-1:0] bank_stream = bank[BANK_WIDTH-1:0] - head_reg[BANK_WIDTH-1:0];
+      wire [BANK_WIDTH:0] bank_sum = {1'b0, head_reg[BANK_WIDTH-1:0]} + {1'b0, bank_stream};
       wire wrap = bank_sum[BANK_WIDTH];
-      wire [SLOT_WIDTH-BANK_WIDTH-1:0] bank_row = head_slot[SLOT_WIDTH-1:BANK_WIDTH] + {
+      wire [SLOT_WIDTH-BANK_WIDTH-1:0] bank_row = head_reg[SLOT_WIDTH-1:BANK_WIDTH] + {
         {(SLOT_WIDTH - BANK_WIDTH - 1) {1'b0}}, wrap
       };
       wire raw_stream = (bank_stream < exposures_reg);
@@ -238,7 +311,7 @@ module csw_hdr_fetch_group #(
   wire [META_WIDTH-1:0] read_meta = {
     send_marker,
     send_marker && error_reg,
-    head_slot[BANK_WIDTH-1:0],
+    head_reg[BANK_WIDTH-1:0],
     group_reg[0],
     prev_half,
     exposures_reg,
@@ -249,7 +322,7 @@ module csw_hdr_fetch_group #(
     send_marker ? {COORD_WIDTH{1'b0}} : row_reg,
     send_marker ? {COORD_WIDTH{1'b0}} : column,
     !send_marker && (slice_reg == {SLICE_WIDTH{1'b0}}) && (group_reg == {GROUP_WIDTH{1'b0}}),
-    !send_marker && row_end && slice_last_group
+    !send_marker && row_end_reg && slice_last_group
   };
   reg [META_WIDTH-1:0] read1_meta_reg;
   reg [META_WIDTH-1:0] read2_meta_reg;

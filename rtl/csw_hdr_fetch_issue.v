@@ -74,28 +74,65 @@ module csw_hdr_fetch_issue #(
   reg [OUTSTANDING_WIDTH-1:0] outstanding_reg;
 
   // SLICE SHAPE
-  wire full_slice = |remaining_reg[DIM_WIDTH-1:7];
-  wire row_end = !(|remaining_reg[DIM_WIDTH-1:8]) && (!remaining_reg[7] || !(|remaining_reg[6:0]));
-  wire [3:0] slice_units = full_slice ? 4'd8 : {1'b0, remaining_reg[6:4]};
-  wire two_halves = (slice_units > 4'd4);
-  wire [2:0] prev_bursts = temporal_reg ? (two_halves ? 3'd2 : 3'd1) : 3'd0;
-  wire [2:0] slice_bursts = exposures_reg + prev_bursts;
+  // The shape and the pacing target of the slice are loaded with the walk, so the start
+  // conditions compare flops.
+  reg [2:0] units_reg;  // 16-pixel units, 8 kept as 0
+  reg two_halves_reg;
+  reg [2:0] bursts_reg;
+  reg row_end_reg;
+  reg last_row_reg;
+  reg [GAP_WIDTH-1:0] pace_reg;  // spacing less one
+
+  function [8:0] slice_shape;  // {row end, two halves, bursts, units}
+    input [DIM_WIDTH-1:0] remaining;
+    input [EXP_WIDTH-1:0] exposures;
+    input temporal;
+    reg full;
+    reg [3:0] unit_count;
+    reg two_halves;
+    reg [2:0] prev_bursts;
+    begin
+      full = |remaining[DIM_WIDTH-1:7];
+      unit_count = full ? 4'd8 : {1'b0, remaining[6:4]};
+      two_halves = (unit_count > 4'd4);
+      prev_bursts = temporal ? (two_halves ? 3'd2 : 3'd1) : 3'd0;
+      slice_shape = {
+        !(|remaining[DIM_WIDTH-1:8]) && (!remaining[7] || !(|remaining[6:0])),
+        two_halves,
+        exposures + prev_bursts,
+        unit_count
+      };
+    end
+  endfunction
+
+  wire [DIM_WIDTH-1:0] next_remaining = row_end_reg ? width_reg :
+      remaining_reg - SLICE_PIXELS[DIM_WIDTH-1:0];
+  wire [DIM_WIDTH-1:0] next_rows_left = row_end_reg ?
+      rows_left_reg - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1} : rows_left_reg;
+  wire [8:0] next_shape = slice_shape(next_remaining, exposures_reg, temporal_reg);
+  wire [3:0] next_units = next_shape[3:0];
+  wire [8:0] take_shape = slice_shape(job_width, job_exposures, job_temporal);
+  wire [3:0] take_units = take_shape[3:0];
+  wire [DIM_WIDTH-1:0] take_rows_left = job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
+
   // A row start waits one cycle more, to match the spare cycle that the denoise unit spends at
   // every row end. Without it the ring gains a group of backlog per row and a tall job
-  // completes late.
-  wire row_start = (slice_reg == {SLICE_WIDTH{1'b0}});
-  wire [GAP_WIDTH-1:0] pace_cycles = {{(GAP_WIDTH - 5) {1'b0}}, slice_units, 1'b0} +
-      {{(GAP_WIDTH - 1) {1'b0}}, row_start} + drain_wait_reg;
+  // completes late. The first slice of a job also waits out the drain of the job before.
+  wire [GAP_WIDTH-1:0] next_pace = {{(GAP_WIDTH - 5) {1'b0}}, next_units, 1'b0} +
+      {{(GAP_WIDTH - 1) {1'b0}}, row_end_reg} - {{(GAP_WIDTH - 1) {1'b0}}, 1'b1};
+  wire [GAP_WIDTH-1:0] take_pace = {{(GAP_WIDTH - 5) {1'b0}}, take_units, 1'b0} + drain_wait_reg;
+
+  wire [2:0] slice_bursts = bursts_reg;
   wire last_burst = (burst_reg == slice_bursts - 3'd1);
 
   // START CONDITIONS
   // The ring is reserved for the whole slice at its first burst; the burst limit is
   // checked burst by burst, so it never idles a read slot that a later burst could use.
-  wire room = (slots_free >= {{(FREE_WIDTH - 3) {1'b0}}, slice_bursts});
+  wire room = (slots_free >= {{(FREE_WIDTH - 3) {1'b0}}, bursts_reg});
   wire below_limit = (outstanding_reg < MAX_BURSTS[OUTSTANDING_WIDTH-1:0]);
   // The gap counts from the first burst's handshake and the address register adds one
   // cycle, so a load at gap n/8 - 1 hands over no sooner than n/8 cycles after it.
-  wire paced = ({1'b0, gap_reg} + {{GAP_WIDTH{1'b0}}, 1'b1} >= {1'b0, pace_cycles});
+  wire paced = (gap_reg >= pace_reg);
   wire ar_free = !ar_valid_reg || ar_ready;
   wire first = (burst_reg == 3'd0);
   wire load = busy_reg && ar_free && below_limit && (!first || (room && paced));
@@ -110,11 +147,11 @@ module csw_hdr_fetch_issue #(
     {(BLOCK_WIDTH - SLICE_WIDTH - 1) {1'b0}}, slice_reg, half
   };
   // Lengths in beats less one, 3 bits wide, so a count of 8 wraps to 7.
-  wire [2:0] raw_len = slice_units[2:0] - 3'd1;
-  wire [2:0] prev_len = (!half && two_halves) ? 3'd7 : {slice_units[1:0], 1'b0} - 3'd1;
+  wire [2:0] raw_len = units_reg - 3'd1;
+  wire [2:0] prev_len = (!half && two_halves_reg) ? 3'd7 : {units_reg[1:0], 1'b0} - 3'd1;
 
   wire take = !busy_reg && job_valid;
-  wire job_end = load && last_burst && row_end && (rows_left_reg == {DIM_WIDTH{1'b0}});
+  wire job_end = load && last_burst && last_row_reg;
 
   assign job_done = (take && job_bad) || job_end;
   assign slot_alloc = load;
@@ -154,20 +191,31 @@ module csw_hdr_fetch_issue #(
       end
       prev_row_reg <= job_prev_block;
       remaining_reg <= job_width;
-      rows_left_reg <= job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
+      rows_left_reg <= take_rows_left;
       slice_reg <= {SLICE_WIDTH{1'b0}};
+      units_reg <= take_units[2:0];
+      two_halves_reg <= take_shape[7];
+      bursts_reg <= take_shape[6:4];
+      row_end_reg <= take_shape[8];
+      last_row_reg <= take_shape[8] && (take_rows_left == {DIM_WIDTH{1'b0}});
+      pace_reg <= take_pace;
     end else if (load && last_burst) begin
-      if (row_end) begin
+      remaining_reg <= next_remaining;
+      rows_left_reg <= next_rows_left;
+      units_reg <= next_units[2:0];
+      two_halves_reg <= next_shape[7];
+      bursts_reg <= next_shape[6:4];
+      row_end_reg <= next_shape[8];
+      last_row_reg <= next_shape[8] && (next_rows_left == {DIM_WIDTH{1'b0}});
+      pace_reg <= next_pace;
+      if (row_end_reg) begin
         for (exposure = 0; exposure < EXPOSURES; exposure = exposure + 1) begin
           raw_row_reg[exposure] <= raw_row_reg[exposure] +
               {{(BLOCK_WIDTH - STRIDE_BLOCK_WIDTH) {1'b0}}, raw_stride_reg};
         end
         prev_row_reg <= prev_row_reg + {{(BLOCK_WIDTH - STRIDE_BLOCK_WIDTH) {1'b0}}, out_stride_reg};
-        remaining_reg <= width_reg;
-        rows_left_reg <= rows_left_reg - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
         slice_reg <= {SLICE_WIDTH{1'b0}};
       end else begin
-        remaining_reg <= remaining_reg - SLICE_PIXELS[DIM_WIDTH-1:0];
         slice_reg <= slice_reg + {{(SLICE_WIDTH - 1) {1'b0}}, 1'b1};
       end
     end
@@ -212,8 +260,6 @@ module csw_hdr_fetch_issue #(
       drain_wait_reg <= {GAP_WIDTH{1'b0}};
     end else if (job_end) begin
       drain_wait_reg <= width_reg[3+:GAP_WIDTH] + DRAIN_EXTRA;
-    end else if (load && first) begin
-      drain_wait_reg <= {GAP_WIDTH{1'b0}};
     end
   end
 

@@ -13,7 +13,6 @@ module csw_hdr_fetch_ring #(
     input  wire                                     slot_free,
     input  wire [                              2:0] free_count,
     output wire [$clog2(`CSW_HDR_RING_SLOTS+1)-1:0] slots_free,
-    output wire [  $clog2(`CSW_HDR_RING_SLOTS)-1:0] head_slot,
     output wire [          `CSW_HDR_RING_SLOTS-1:0] slot_landed,
     output wire [          `CSW_HDR_RING_SLOTS-1:0] slot_failed,
 
@@ -38,18 +37,25 @@ module csw_hdr_fetch_ring #(
   localparam ENTRY_WIDTH = SLOT_WIDTH;
 
   // POINTERS
-  reg  [POINTER_WIDTH-1:0] alloc_ptr_reg;
-  reg  [POINTER_WIDTH-1:0] free_ptr_reg;
-  wire [POINTER_WIDTH-1:0] used = alloc_ptr_reg - free_ptr_reg;
+  // The free slot count is kept in a register of its own rather than taken from the pointers,
+  // so the issue side's room check starts from flops.
+  reg [POINTER_WIDTH-1:0] alloc_ptr_reg;
+  reg [POINTER_WIDTH-1:0] free_ptr_reg;
+  reg [POINTER_WIDTH-1:0] slots_free_reg;
 
-  assign slots_free = SLOTS[POINTER_WIDTH-1:0] - used;
-  assign head_slot  = free_ptr_reg[SLOT_WIDTH-1:0];
+  wire [POINTER_WIDTH-1:0] freed = slot_free ? {{(POINTER_WIDTH - 3) {1'b0}}, free_count} :
+      {POINTER_WIDTH{1'b0}};
+  wire [POINTER_WIDTH-1:0] free_plus = slots_free_reg + freed;
+
+  assign slots_free = slots_free_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      alloc_ptr_reg <= {POINTER_WIDTH{1'b0}};
-      free_ptr_reg  <= {POINTER_WIDTH{1'b0}};
+      alloc_ptr_reg  <= {POINTER_WIDTH{1'b0}};
+      free_ptr_reg   <= {POINTER_WIDTH{1'b0}};
+      slots_free_reg <= SLOTS[POINTER_WIDTH-1:0];
     end else begin
+      slots_free_reg <= slot_alloc ? free_plus - {{(POINTER_WIDTH - 1) {1'b0}}, 1'b1} : free_plus;
       if (slot_alloc) begin
         alloc_ptr_reg <= alloc_ptr_reg + {{(POINTER_WIDTH - 1) {1'b0}}, 1'b1};
       end

@@ -44,6 +44,7 @@ bind csw_hdr_fetch csw_hdr_fetch_checker #(
     .free_count(free_count),
     .alloc_ptr(u_ring.alloc_ptr_reg),
     .free_ptr(u_ring.free_ptr_reg),
+    .slots_free(u_ring.slots_free_reg),
     .slot_landed(slot_landed),
     .bank_rd_en(bank_rd_en),
     .bank_rd_addr(bank_rd_addr),

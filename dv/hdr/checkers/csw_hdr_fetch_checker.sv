@@ -34,6 +34,7 @@ module csw_hdr_fetch_checker #(
     input wire [                  2:0]  free_count,
     input wire [                  6:0]  alloc_ptr,
     input wire [                  6:0]  free_ptr,
+    input wire [                  6:0]  slots_free,
     input wire [                 63:0]  slot_landed,
     input wire [                  7:0]  bank_rd_en,
     input wire [                 47:0]  bank_rd_addr,
@@ -133,6 +134,10 @@ module csw_hdr_fetch_checker #(
   ring_bound :
   assert property (@(posedge clk) disable iff (!rst_n) used <= SLOTS)
   else $error("csw_hdr_fetch: %0d slots in use", used);
+
+  free_count_match :
+  assert property (@(posedge clk) disable iff (!rst_n) slots_free == 7'(SLOTS) - used)
+  else $error("csw_hdr_fetch: free slot count %0d with %0d slots in use", slots_free, used);
 
   free_behind_alloc :
   assert property (@(posedge clk) disable iff (!rst_n)
