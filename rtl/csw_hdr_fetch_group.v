@@ -100,7 +100,6 @@ module csw_hdr_fetch_group #(
   reg last_row_reg;
   reg [2:0] bursts_reg;
   reg [GROUP_WIDTH-1:0] last_group_reg;
-  reg [SLOT_WIDTH-1:0] last_slot_reg;
 
   function [GROUP_WIDTH+3:0] slice_shape;  // {row end, bursts, last group}
     input [DIM_WIDTH-1:0] remaining;
@@ -128,33 +127,67 @@ module csw_hdr_fetch_group #(
   wire [GROUP_WIDTH+3:0] next_shape = slice_shape(next_remaining, exposures_reg, temporal_reg);
   wire next_row_end = next_shape[GROUP_WIDTH+3];
   wire [2:0] next_bursts = next_shape[GROUP_WIDTH+2:GROUP_WIDTH];
+  wire next_two_halves = next_shape[GROUP_WIDTH-1];
   wire [SLOT_WIDTH-1:0] next_head = head_reg + {{(SLOT_WIDTH - 3) {1'b0}}, bursts_reg};
   wire [GROUP_WIDTH+3:0] take_shape = slice_shape(job_width, job_exposures, job_temporal);
   wire take_row_end = take_shape[GROUP_WIDTH+3];
   wire [2:0] take_bursts = take_shape[GROUP_WIDTH+2:GROUP_WIDTH];
+  wire take_two_halves = take_shape[GROUP_WIDTH-1];
   wire [DIM_WIDTH-1:0] take_rows_left = job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
 
   wire slice_last_group = (group_reg == last_group_reg);
   wire prev_half = group_reg[3];
+  wire [2:0] prev_stream = exposures_reg + {2'b00, prev_half};
+
+  // SLOT MASKS
+  // The slots of the slice are kept as masks over the ring, loaded with the walk: the last
+  // slot, the raw streams and each previous-frame half. The landed and failed checks are then
+  // AND-OR trees over the slot bits instead of multiplexers indexed by the head.
+  reg [SLOTS-1:0] last_mask_reg;
+  reg [SLOTS-1:0] raw_mask_reg;
+  reg [SLOTS-1:0] prev_low_mask_reg;
+  reg [SLOTS-1:0] prev_high_mask_reg;
+
+  wire [SLOTS-1:0] take_last_mask;
+  wire [SLOTS-1:0] take_raw_mask;
+  wire [SLOTS-1:0] take_prev_low_mask;
+  wire [SLOTS-1:0] take_prev_high_mask;
+  wire [SLOTS-1:0] next_last_mask;
+  wire [SLOTS-1:0] next_raw_mask;
+  wire [SLOTS-1:0] next_prev_low_mask;
+  wire [SLOTS-1:0] next_prev_high_mask;
+
+  wire [SLOT_WIDTH-1:0] take_raw_end = {{(SLOT_WIDTH - 3) {1'b0}}, job_exposures};
+  wire [SLOT_WIDTH-1:0] take_last_offset = {{(SLOT_WIDTH - 3) {1'b0}}, take_bursts - 3'd1};
+  wire [SLOT_WIDTH-1:0] next_raw_end = {{(SLOT_WIDTH - 3) {1'b0}}, exposures_reg};
+  wire [SLOT_WIDTH-1:0] next_last_offset = {{(SLOT_WIDTH - 3) {1'b0}}, next_bursts - 3'd1};
+  wire [SLOT_WIDTH-1:0] one_slot = {{(SLOT_WIDTH - 1) {1'b0}}, 1'b1};
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_mask
+      wire [SLOT_WIDTH-1:0] take_offset = slot[SLOT_WIDTH-1:0] - head_reg;
+      wire [SLOT_WIDTH-1:0] next_offset = slot[SLOT_WIDTH-1:0] - next_head;
+
+      assign take_last_mask[slot] = (take_offset == take_last_offset);
+      assign take_raw_mask[slot] = (take_offset < take_raw_end);
+      assign take_prev_low_mask[slot] = job_temporal && (take_offset == take_raw_end);
+      assign take_prev_high_mask[slot] = job_temporal && take_two_halves &&
+          (take_offset == take_raw_end + one_slot);
+      assign next_last_mask[slot] = (next_offset == next_last_offset);
+      assign next_raw_mask[slot] = (next_offset < next_raw_end);
+      assign next_prev_low_mask[slot] = temporal_reg && (next_offset == next_raw_end);
+      assign next_prev_high_mask[slot] = temporal_reg && next_two_halves &&
+          (next_offset == next_raw_end + one_slot);
+    end
+  endgenerate
 
   // SLICE STATUS
   // Bursts land in slot order, so the slice has landed once its last slot has.
-  wire slice_landed = slot_landed[last_slot_reg];
-
-  reg [7:0] window_failed;
-  integer stream;
-
-  always @(*) begin
-    for (stream = 0; stream < 8; stream = stream + 1) begin
-      window_failed[stream] = slot_failed[head_reg+stream[SLOT_WIDTH-1:0]];
-    end
-  end
-
-  wire [3:0] raw_mask = (exposures_reg == 3'd1) ? 4'b0001 : (exposures_reg == 3'd2) ? 4'b0011 :
-      (exposures_reg == 3'd3) ? 4'b0111 : 4'b1111;
-  wire [2:0] prev_stream = exposures_reg + {2'b00, prev_half};
-  wire raw_failed = |(window_failed[3:0] & raw_mask);
-  wire prev_failed = temporal_reg && window_failed[prev_stream];
+  wire slice_landed = |(slot_landed & last_mask_reg);
+  wire raw_failed = |(slot_failed & raw_mask_reg);
+  wire prev_failed = prev_half ? |(slot_failed & prev_high_mask_reg) :
+      |(slot_failed & prev_low_mask_reg);
   wire group_failed = raw_failed || prev_failed;
 
   // CREDITS
@@ -258,8 +291,10 @@ module csw_hdr_fetch_group #(
       last_row_reg <= take_row_end && (take_rows_left == {DIM_WIDTH{1'b0}});
       bursts_reg <= take_bursts;
       last_group_reg <= take_shape[GROUP_WIDTH-1:0];
-      last_slot_reg <= head_reg + {{(SLOT_WIDTH - 3) {1'b0}}, take_bursts} -
-          {{(SLOT_WIDTH - 1) {1'b0}}, 1'b1};
+      last_mask_reg <= take_last_mask;
+      raw_mask_reg <= take_raw_mask;
+      prev_low_mask_reg <= take_prev_low_mask;
+      prev_high_mask_reg <= take_prev_high_mask;
     end else if (slice_end) begin
       group_reg <= {GROUP_WIDTH{1'b0}};
       remaining_reg <= next_remaining;
@@ -268,8 +303,10 @@ module csw_hdr_fetch_group #(
       last_row_reg <= next_row_end && (next_rows_left == {DIM_WIDTH{1'b0}});
       bursts_reg <= next_bursts;
       last_group_reg <= next_shape[GROUP_WIDTH-1:0];
-      last_slot_reg <= next_head + {{(SLOT_WIDTH - 3) {1'b0}}, next_bursts} -
-          {{(SLOT_WIDTH - 1) {1'b0}}, 1'b1};
+      last_mask_reg <= next_last_mask;
+      raw_mask_reg <= next_raw_mask;
+      prev_low_mask_reg <= next_prev_low_mask;
+      prev_high_mask_reg <= next_prev_high_mask;
       if (row_end_reg) begin
         row_reg   <= row_reg + {{(COORD_WIDTH - 1) {1'b0}}, 1'b1};
         slice_reg <= {SLICE_WIDTH{1'b0}};
