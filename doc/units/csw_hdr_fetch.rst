@@ -105,6 +105,13 @@ Every later burst of the slice needs only fewer than 32 outstanding bursts.
 A burst counts as outstanding from its load into the address register to its
 last R beat, so the count at the port is never higher.
 
+The slice's burst count, lengths, row end flag and pacing target are held
+in registers that are loaded with the walk, from the job fields at a job
+start and from the next slice's remaining width when the last burst of a
+slice is loaded. The ring's free count is a register too. The start
+conditions therefore compare flops, and the issue side never waits on the
+ring's pointers.
+
 Pacing. The first burst of a slice of n pixels is handed over no sooner than
 n / 8 cycles after the handover of the first burst of the slice before. The
 spacing is one cycle longer when the slice starts a row, and when it starts
@@ -151,15 +158,25 @@ bit with the write of any beat whose ``rresp`` is not OKAY. Both bits are
 cleared when the slot is freed. ``m_axi_rready`` is high whenever ``rst_n``
 is, because every burst on the bus owns its slot.
 
+The ring keeps a 7-bit count of free slots beside the two pointers. It
+drops by one at each allocation and rises by the freed count, and the
+checker holds it equal to 64 less the slots in use. The group side hands
+a free to the ring one cycle after it reads the slice's last group, as a
+registered strobe and count. The free pointer and the clears of the landed
+and failed bits therefore start from flops. A slot stays in use for that
+one cycle longer, which matters only when the ring is full.
+
 Groups
 ------
 
-The group side keeps its own copy of the slice walk and a group index within
-the slice. The slice at the free pointer has landed once the landed bit of
-its last slot is set, because bursts land in slot order and a slot that is
-not yet allocated reads as not landed. A group is then read when the
-output buffer has a credit. The stream in bank b is ``(b - head) mod 8``,
-so every bank reads at most one entry:
+The group side keeps its own copy of the slice walk, a group index within
+the slice and its own head slot, which moves on at once when the slice's
+last group is read, so the next slice can be read in the next cycle while
+the ring's free pointer is still a cycle behind. The slice has landed once
+the landed bit of its last slot is set, because bursts land in slot order
+and a slot that is not yet allocated reads as not landed. A group is then
+read when the output buffer has a credit. The stream in bank b is
+``(b - head) mod 8``, so every bank reads at most one entry:
 
 * a raw stream reads beat g div 2 of its slot, and lanes 0 to 7 are bits
   0 to 127 or 128 to 255 of the beat by the parity of g;
@@ -168,7 +185,14 @@ so every bank reads at most one entry:
 
 Raw values are masked to the format width, and exposures at or above E and
 the previous values of a job without temporal denoise are 0. The slice's
-slots are freed with the read of its last group.
+slots are freed in the cycle after the read of its last group.
+
+The walk also loads four 64-bit slot masks with each slice: its last slot,
+its raw slots, and the slot of each previous-frame half. The landed check
+and the failed check are AND-OR trees of these masks with the landed and
+failed bits, so no 64-way multiplexer indexed by the head sits in front of
+the read decision. The masks of the next slice are computed from the head
+and shape registers, in parallel with the current slice's checks.
 
 ==========  ==========================================================
 Edge        Event, counted from the edge that takes the slice's last R beat
@@ -225,6 +249,7 @@ landing ring        8 x 64 x 256      ``csw_ram_1r1w`` per bank, 4 macros each
 context FIFO        8 x 235           flops
 output buffer       4 x 739           ``csw_fifo``
 slot bits           2 x 64            flops, landed and failed
+slice slot masks    4 x 64            flops, last, raw and two previous halves
 ==================  ================  =========================================
 
 Verification
@@ -240,6 +265,7 @@ The bound checker (``csw_hdr_fetch_checker``) asserts:
 * slots allocated one at a time in order and freed in order, never more than
   64 in use, no free past the allocation and no free of a slot that has not
   landed;
+* the ring's free count equal to 64 less the slots in use;
 * every slice allocated as one run of 1 to 8 consecutive slots;
 * every bank read from a slot that is in use and has landed;
 * at most 8 jobs in the context FIFO and no push into a full output
@@ -335,9 +361,38 @@ drops to 7.32 pixels a cycle there.
 
 Synthesis of the unit alone at the slow corner
 (``make synth SYNTH_UNITS=csw_hdr_fetch SYNTH_BUILDS=hdr``) on commit
-``4c475dc`` meets 384 MHz with a worst slack of 663 ps in 32,194 cells and
+``cd292f9`` meets 384 MHz with a worst slack of 700 ps in 33,042 cells and
 32 macros. The worst path runs from the landing register's slot number to
 the landed and failed bits.
+
+The whole block (``make synth-hdr``, 2,604 ps at the slow corner) gave the
+figures below. On ``d64ffee`` every one of the 200 worst endpoints was in
+the fetch unit, on paths from the group walk's remaining width through the
+landed check and the free count compare to the landed and failed bits. The
+slot masks took the group side's last path out of the 200 worst endpoints.
+On ``cd292f9`` the fetch unit's worst endpoint among them is the issue
+side's previous-frame row register, from the ``m_axi_arready`` input, at
+348 ps.
+
+=========  ===========  ==========  =======  ======  ==================================
+Commit     Worst slack  Total neg.  Cells    Macros  Worst path
+           (ps)         slack (ps)
+=========  ===========  ==========  =======  ======  ==================================
+d64ffee    -47.7        -147.5      215,830  68      ``u_fetch.u_group.remaining_reg``
+                                                     to ``u_fetch.u_ring.landed_reg``
+0f4b534    296.2        0           216,394  68      ``u_fetch.u_group.head_reg`` to
+                                                     ``u_fetch.u_group.last_slot_reg``
+cd292f9    201.6        0           219,514  68      ``u_merge.shift_reg`` to a merge
+                                                     pair's ``threshold_reg``
+=========  ===========  ==========  =======  ======  ==================================
+
+The registered slice shapes, the delayed free and the slot masks were
+compared with copies of the RTL before them (commit ``6bd9af0``), run
+under the same testbench and seeds. In ``hdr-fetch-rate`` and
+``hdr-fetch-rows`` every measurement was the same except the peak slots in
+use, one higher (40 and 39). In ``hdr-fetch-fast``, whose ring fills, the
+same 11,002 groups took 21,363 busy cycles against 21,354. The top-level
+rates and the completion latency of 306 cycles did not change.
 
 Five more seeds of the random, error and reset tests (401 to 405) and of the
 mix, switch and bad tests (411 to 415), and six of the fast test (421 to
@@ -348,5 +403,12 @@ After the pacing change, more seeds were run by hand with the seed replaced:
 ``hdr-fetch-follow`` with 401 to 412, ``hdr-fetch-error`` with 501 to 506 and
 ``hdr-fetch-random`` with 511 to 516. All passed. ``hdr-fetch-full`` was also
 run once under Verilator for coverage data, and the ring cover point was hit.
+
+After the timing change (``cd292f9``) all thirteen tests passed again, and
+more seeds were run by hand with the seed replaced: ``hdr-fetch-random``
+with 401 to 405, ``hdr-fetch-error`` with 501 to 505, ``hdr-fetch-reset``
+with 601 to 603, ``hdr-fetch-fast`` with 421 to 425 and
+``hdr-fetch-follow`` with 401 to 403. All passed. The Verilator runs were
+not repeated on this RTL.
 
 Not run: line and branch coverage, formal proofs and mutants of this unit. No test aims at addresses that wrap at 2^40.
