@@ -94,8 +94,6 @@ module csw_hdr_fetch_group #(
   reg [SLOT_WIDTH-1:0] head_reg;  // first slot of the slice
 
   // SLICE SHAPE
-  // The shape of the slice is kept in registers, loaded with the walk, so the landed check
-  // starts from flops.
   reg row_end_reg;
   reg last_row_reg;
   reg [2:0] bursts_reg;
