@@ -216,7 +216,9 @@ values, so a job that differs in one field needs one write and a push.
 
 Completion record. ``DONE_HEAD`` holds its flags and tag, and
 ``DONE_GHOST``, ``DONE_CLIPPED`` and ``DONE_MOTION`` its counts. All four
-read 0 while no record waits.
+read 0 while no record waits. A pop removes only a record that was waiting
+before the clock edge of its response; with no record waiting it has no
+effect.
 
 =======  ===================  =============================================
 Bits     ``DONE_HEAD`` field  Meaning
@@ -231,6 +233,9 @@ Bits     ``DONE_HEAD`` field  Meaning
 The counts are taken over the words the job wrote: ghost counts words with
 any ghost bit set, clipped counts words with bit 27 set, and high-motion
 counts words whose motion index is 15.
+
+A write of 1 to an ``ERROR`` bit at the clock edge at which the same error
+occurs again leaves the bit set.
 
 Interrupt. ``irq`` is high while ``IRQ_ENABLE.DONE`` is set and
 ``DONE_COUNT`` is not 0, or while ``IRQ_ENABLE.ERROR`` is set and any
@@ -410,6 +415,10 @@ write response other than OKAY           ``WRITE_ERROR`` and ``ERROR.WRITE``, th
                                          writes still go out, later jobs unaffected
 unmapped register                        SLVERR, read data 0, no effect
 =======================================  =====================================================
+
+Queue overflow. Fullness is judged on ``DESC_COUNT`` just before the clock
+edge of the push's response, so a dispatch at the same edge does not make
+room.
 
 Read errors. A read burst is failed when any of its beats has a response
 other than OKAY. The job's remaining reads are still issued and their data

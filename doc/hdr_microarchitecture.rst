@@ -100,8 +100,8 @@ bytes in issue order, slot n in bank ``n mod 8`` and each bank a 1R1W RAM of
 64 x 256 bits behind ``csw_ram_1r1w``. A slice takes one slot per burst
 that it issues, in consecutive slots, so the 1 to 6 bursts of a slice sit in
 distinct banks and a group reads each of its streams from a different bank
-in the same cycle. Slots are freed in order when the slice's last group
-leaves, and the ring is shared by every job alike.
+in the same cycle. Slots are freed in order, in the cycle after the slice's
+last group is read, and the ring is shared by every job alike.
 
 A slice is issued only when the ring has a slot for each of its bursts and
 fewer than 32 bursts are outstanding. Issue is paced to the denoise unit's
