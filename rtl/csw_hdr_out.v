@@ -364,13 +364,15 @@ module csw_hdr_out #(
       .count(length_level)
   );
 
+  // The length queue's storage is not reset, so wlast is held low while the
+  // queue is empty.
   wire w_fire = m_axi_wvalid && m_axi_wready;
   wire wlast = (beat_index_reg == length_head);
 
   assign m_axi_wvalid = length_valid && beat_valid && rst_n;
   assign m_axi_wdata  = beat_head;
   assign m_axi_wstrb  = {BUS_BYTES{1'b1}};
-  assign m_axi_wlast  = wlast;
+  assign m_axi_wlast  = length_valid && wlast;
   assign beat_pop     = w_fire;
   assign length_pop   = w_fire && wlast;
 

@@ -173,11 +173,22 @@ module csw_hdr_tnr #(
     end
   end
 
+  // A marker step reads these before any group of the job has entered, so
+  // they are reset to keep the first marker after reset known.
   always @(posedge clk) begin
-    if (accept_group) begin
+    if (!rst_n) begin
+      last_row_reg     <= {COORD_WIDTH{1'b0}};
+      job_temporal_reg <= 1'b0;
+      job_set_reg      <= {SET_INDEX_WIDTH{1'b0}};
+    end else if (accept_group) begin
       last_row_reg     <= mrg_row;
       job_temporal_reg <= mrg_temporal;
       job_set_reg      <= mrg_set;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (accept_group) begin
       if (mrg_last) begin
         last_group_reg <= mrg_group;
         spare_row_reg  <= mrg_row - 1'b1;
