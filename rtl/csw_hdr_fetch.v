@@ -165,11 +165,9 @@ module csw_hdr_fetch #(
 
   // READ ISSUE
   wire slot_alloc;
-  wire slice_start;
   wire [FREE_WIDTH-1:0] slots_free;
   wire ar_valid;
   wire r_fire = m_axi_rvalid && m_axi_rready;
-  wire [$clog2(`CSW_MAX_READ_BURSTS+1)-1:0] outstanding;
 
   csw_hdr_fetch_issue #(
       .EXPOSURES(EXPOSURES)
@@ -189,13 +187,11 @@ module csw_hdr_fetch #(
       .job_done(issue_done),
       .slots_free(slots_free),
       .slot_alloc(slot_alloc),
-      .slice_start(slice_start),
       .ar_addr(m_axi_araddr),
       .ar_len(m_axi_arlen),
       .ar_valid(ar_valid),
       .ar_ready(m_axi_arready),
-      .burst_done(r_fire && m_axi_rlast),
-      .outstanding(outstanding)
+      .burst_done(r_fire && m_axi_rlast)
   );
 
   assign m_axi_arid = {`CSW_AXI_ID_WIDTH{1'b0}};
@@ -290,9 +286,7 @@ module csw_hdr_fetch #(
     job_exp_base[7:0],
     MAX_WIDTH[0],
     MAX_HEIGHT[0],
-    PARAM_SETS[0],
-    slice_start,
-    outstanding
+    PARAM_SETS[0]
   };
 
 endmodule

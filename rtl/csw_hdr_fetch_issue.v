@@ -24,15 +24,13 @@ module csw_hdr_fetch_issue #(
     // RING
     input  wire [$clog2(`CSW_HDR_RING_SLOTS+1)-1:0] slots_free,
     output wire                                     slot_alloc,
-    output wire                                     slice_start,
 
     // READ ADDRESS
-    output wire [               `CSW_ADDR_WIDTH-1:0] ar_addr,
-    output wire [                               7:0] ar_len,
-    output wire                                      ar_valid,
-    input  wire                                      ar_ready,
-    input  wire                                      burst_done,
-    output wire [$clog2(`CSW_MAX_READ_BURSTS+1)-1:0] outstanding
+    output wire [`CSW_ADDR_WIDTH-1:0] ar_addr,
+    output wire [                7:0] ar_len,
+    output wire                       ar_valid,
+    input  wire                       ar_ready,
+    input  wire                       burst_done
 );
 
   localparam DIM_WIDTH = `CSW_DIM_WIDTH;
@@ -155,11 +153,9 @@ module csw_hdr_fetch_issue #(
 
   assign job_done = (take && job_bad) || job_end;
   assign slot_alloc = load;
-  assign slice_start = load && first;
   assign ar_addr = {ar_block_reg, 8'h00};
   assign ar_len = {5'd0, ar_len_reg};
   assign ar_valid = ar_valid_reg;
-  assign outstanding = outstanding_reg;
 
   // JOB AND SLICE WALK
   integer exposure;

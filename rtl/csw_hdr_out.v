@@ -94,7 +94,6 @@ module csw_hdr_out #(
   wire [     STRIDE_WIDTH-1:0] queue_out_stride;
   wire [$clog2(JOB_DEPTH)-1:0] queue_level;
 
-  wire                         context_valid = context_valid_reg;
   wire                         context_pop;
   wire                         context_load = !context_valid_reg || context_pop;
   wire                         job_fire = job_push && queue_push_ready;
@@ -417,7 +416,6 @@ module csw_hdr_out #(
     1'b0,
     res_row,
     m_axi_bid,
-    context_valid,
     queue_level,
     beat_level,
     address_level,

@@ -151,11 +151,7 @@ module csw_hdr_tnr #(
         job_open_reg <= 1'b0;
         if (drain_needed) begin
           marker_pending_reg <= 1'b1;
-          if (last_group_reg == {GROUP_WIDTH{1'b0}}) begin
-            spare_pending_reg <= 1'b1;
-          end else begin
-            drain_active_reg <= 1'b1;
-          end
+          drain_active_reg   <= 1'b1;
         end
       end
       if (issue_spare) begin

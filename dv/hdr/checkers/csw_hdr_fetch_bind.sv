@@ -38,7 +38,7 @@ bind csw_hdr_fetch csw_hdr_fetch_checker #(
     }),
     .job_count(job_count),
     .slot_alloc(slot_alloc),
-    .slice_start(slice_start),
+    .slice_start(u_issue.load && u_issue.first),
     .slice_bursts(u_issue.slice_bursts),
     .slot_free(slot_free),
     .free_count(free_count),

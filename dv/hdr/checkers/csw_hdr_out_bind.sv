@@ -14,7 +14,7 @@ bind csw_hdr_out csw_hdr_out_checker #(
     .res_row(res_row),
     .res_column(res_column),
     .res_last(res_last),
-    .context_valid(context_valid),
+    .context_valid(context_valid_reg),
     .context_pop(context_pop),
     .in_valid(in_valid),
     .group_fire(group_fire),
