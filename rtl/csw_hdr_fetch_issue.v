@@ -113,9 +113,8 @@ module csw_hdr_fetch_issue #(
   wire [3:0] take_units = take_shape[3:0];
   wire [DIM_WIDTH-1:0] take_rows_left = job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
 
-  // A row start waits one cycle more, to match the spare cycle that the denoise unit spends at
-  // every row end. Without it the ring gains a group of backlog per row and a tall job
-  // completes late. The first slice of a job also waits out the drain of the job before.
+  // A row start waits one cycle more to match the spare step that the denoise unit takes at
+  // every row end, to keep the ring from gathering a group of backlog per row.
   wire [GAP_WIDTH-1:0] next_pace = {{(GAP_WIDTH - 5) {1'b0}}, next_units, 1'b0} +
       {{(GAP_WIDTH - 1) {1'b0}}, row_end_reg} - {{(GAP_WIDTH - 1) {1'b0}}, 1'b1};
   wire [GAP_WIDTH-1:0] take_pace = {{(GAP_WIDTH - 5) {1'b0}}, take_units, 1'b0} + drain_wait_reg;
@@ -124,8 +123,8 @@ module csw_hdr_fetch_issue #(
   wire last_burst = (burst_reg == slice_bursts - 3'd1);
 
   // START CONDITIONS
-  // The ring is reserved for the whole slice at its first burst; the burst limit is
-  // checked burst by burst, so it never idles a read slot that a later burst could use.
+  // The ring is reserved for the whole slice at its first burst. The burst limit is checked
+  // burst by burst, so it never idles a read slot that a later burst could use.
   wire room = (slots_free >= {{(FREE_WIDTH - 3) {1'b0}}, bursts_reg});
   wire below_limit = (outstanding_reg < MAX_BURSTS[OUTSTANDING_WIDTH-1:0]);
   // The gap counts from the first burst's handshake and the address register adds one
@@ -209,7 +208,8 @@ module csw_hdr_fetch_issue #(
           raw_row_reg[exposure] <= raw_row_reg[exposure] +
               {{(BLOCK_WIDTH - STRIDE_BLOCK_WIDTH) {1'b0}}, raw_stride_reg};
         end
-        prev_row_reg <= prev_row_reg + {{(BLOCK_WIDTH - STRIDE_BLOCK_WIDTH) {1'b0}}, out_stride_reg};
+        prev_row_reg <= prev_row_reg +
+            {{(BLOCK_WIDTH - STRIDE_BLOCK_WIDTH) {1'b0}}, out_stride_reg};
         slice_reg <= {SLICE_WIDTH{1'b0}};
       end else begin
         slice_reg <= slice_reg + {{(SLICE_WIDTH - 1) {1'b0}}, 1'b1};
@@ -248,9 +248,9 @@ module csw_hdr_fetch_issue #(
     end
   end
 
-  // The first slice of a job also waits out the drain that the denoise unit runs after the
-  // marker of the job before, so jobs pushed back to back do not leave it as backlog in the
-  // ring. A job cut by a read error has no drain, and the job after it starts a little late.
+  // The first slice of a job waits out the denoise drain after the marker of the job before,
+  // to keep jobs pushed back to back from leaving that drain as backlog in the ring. A job cut
+  // by a read error has no drain, so the job after it starts a few cycles later than needed.
   always @(posedge clk) begin
     if (!rst_n) begin
       drain_wait_reg <= {GAP_WIDTH{1'b0}};

@@ -121,7 +121,9 @@ module csw_hdr_merge_pair #(
   assign out_carry = carry_reg;
 
   // verilator lint_off UNUSEDSIGNAL
-  wire unused_rounded = &{1'b0, rounded[ROUND_SHIFT-1:0], rounded[PRODUCT_WIDTH-1:ROUND_SHIFT+VALUE_WIDTH]};
+  wire unused_rounded = &{
+    1'b0, rounded[ROUND_SHIFT-1:0], rounded[PRODUCT_WIDTH-1:ROUND_SHIFT+VALUE_WIDTH]
+  };
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -250,7 +250,8 @@ module csw_hdr_out #(
     end
   end
 
-  wire [COUNT_WIDTH-1:0] ghost_total = ghost_reg + {{(COUNT_WIDTH - TALLY_WIDTH) {1'b0}}, ghost_tally_reg};
+  wire [COUNT_WIDTH-1:0] ghost_total = ghost_reg +
+      {{(COUNT_WIDTH - TALLY_WIDTH) {1'b0}}, ghost_tally_reg};
   wire [COUNT_WIDTH-1:0] clipped_total = clipped_reg +
       {{(COUNT_WIDTH - TALLY_WIDTH) {1'b0}}, clipped_tally_reg};
   wire [COUNT_WIDTH-1:0] motion_total = motion_reg +

@@ -54,8 +54,8 @@ module csw_hdr_tnr #(
 
   // The pipeline never stalls. A step that will emit reserves a FIFO entry at
   // issue, and at full rate the entry comes back 11 cycles later. Twelve
-  // entries keep one group a cycle and stay under the 4,096 flop bits above
-  // which the RAM wrapper would use macros.
+  // entries keep one group a cycle. The FIFO is built of flops and must stay
+  // within the 4,096-bit flop array limit, which 16 entries (4,528 bits) pass.
   localparam FIFO_DEPTH = 12;
   localparam FIFO_COUNT_WIDTH = $clog2(FIFO_DEPTH + 1);
   localparam RESULT_WIDTH = 3 + 2 * COORD_WIDTH + LANES * WORD_WIDTH;

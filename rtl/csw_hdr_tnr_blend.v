@@ -169,9 +169,9 @@ module csw_hdr_tnr_blend #(
       end
 
       // ROUNDED BLEND
-      // The product is resolved here, in one add of p * 256 + 128 and both
-      // carry-save words, because a whole product in the stage before missed
-      // the clock. The sum lies between p and acc scaled by 256.
+      // Both carry-save words are resolved here in one add with p * 256 + 128,
+      // which keeps the stage before to the partial products and inside the
+      // clock period. The sum lies between p and acc scaled by 256.
       /* verilator lint_off UNUSEDSIGNAL */
       wire [PRODUCT_WIDTH-1:0] blend_sum = {{(PRODUCT_WIDTH - VALUE_WIDTH - 8) {1'b0}},
                                             product_prev_reg, 8'h80} + partial_sum_reg +

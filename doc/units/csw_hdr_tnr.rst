@@ -163,9 +163,10 @@ step has reserved, and the entry is released when its result leaves on
 ``res``. At full rate an entry is held for 11 cycles, so 12 entries keep one
 group a cycle with ``res_ready`` high. With backpressure the issue stops,
 ``mrg_ready`` falls, and nothing is lost. The FIFO is 12 x 283 bits of
-flops, below the 4,096 bits at which the RAM wrapper would map it to
-macros. A depth that is not a power of two makes synthesis warn that the
-FIFO's read can pass its end, which the wrapping pointers never do.
+flops, inside the 4,096-bit limit for a flop array, which 16 entries
+(4,528 bits) would pass. A depth that is not a power of two makes synthesis
+warn that the FIFO's read can pass its end, which the wrapping pointers
+never do.
 
 Read errors
 -----------
