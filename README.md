@@ -1,19 +1,22 @@
 # Coswig
 
-This repository holds two image-processing blocks of the Coswig family. Each
-has its own top, file list, specification, register header and tests, and an
-integrator can take either one alone.
+This repository holds three image-processing blocks of the Coswig family.
+Each has its own top, file list, specification, register header and tests,
+and an integrator can take any one alone.
 
 | Block | Top | What it does | State |
 |---|---|---|---|
 | Coswig-HIST | `csw_hist_large`, `csw_hist_small` | histograms, scatter-add and Mapped Real Transform spectra | release 1.0 |
 | Coswig-CCL | `csw_ccl` | connected-component labeling and blob statistics | release 1.0 |
+| Coswig-HDR | `csw_hdr` | multi-frame HDR merge and temporal denoise | in development, `VERSION` 0.1 |
 
-Both run on one clock at a 384 MHz target in ASAP7, with AXI4 masters for
-memory and an AXI4-Lite slave and one level interrupt for software. They
-share the pixel fetch unit (`csw_fetch`) and the modules of `rtl/common`:
-the AXI4-Lite slave channels, the byte merge, the descriptor and completion
-queues of the register units, and the FIFO, skid buffer and RAM wrappers.
+All three run on one clock at a 384 MHz target in ASAP7, with AXI4 masters
+for memory and an AXI4-Lite slave and one level interrupt for software. They
+share the modules of `rtl/common`: the AXI4-Lite slave channels, the byte
+merge, the descriptor and completion queues of the register units, the
+write retirement queue of the CCL and HDR output units, and the FIFO, skid
+buffer and RAM wrappers. Coswig-HIST and Coswig-CCL also share the pixel
+fetch unit (`csw_fetch`).
 
 ## Coswig-HIST
 
@@ -513,15 +516,15 @@ all 1,152 runs of the 36 random and stress tests passed over seeds 1 to 32.
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | Verilog-2005 RTL, one module per file; `large.f` and `small.f` list the HIST builds, `ccl.f` the CCL block |
-| `include/` | register headers for software, `csw_regs.h` and `csw_ccl_regs.h` |
-| `doc/` | for each block its specification, microarchitecture, verification plan and synthesis notes (the CCL ones named `ccl_*`), unit notes of both and of the shared register modules, the design review of both plans, and the formal proofs and coverage of both |
-| `dv/` | the HIST top-level testbench and reference model (`dv/tb`, `dv/model`), the CCL ones with its mask library and bound checkers (`dv/ccl`), unit testbenches of both (`dv/units`), the bus interfaces and register driver both top-level testbenches share (`dv/common`), the HIST bound checkers and the shared FIFO and skid checkers (`dv/checkers`), macro models, spectral test cases and their generator |
+| `rtl/` | Verilog-2005 RTL, one module per file; `large.f` and `small.f` list the HIST builds, `ccl.f` the CCL block, `hdr.f` the HDR block |
+| `include/` | register headers for software, `csw_regs.h`, `csw_ccl_regs.h` and `csw_hdr_regs.h` |
+| `doc/` | for each block its specification, microarchitecture, verification plan and synthesis notes (the CCL and HDR ones named `ccl_*` and `hdr_*`), unit notes of every block and of the shared modules, the design review of the three plans, and the formal proofs and coverage of HIST and CCL |
+| `dv/` | the HIST top-level testbench and reference model (`dv/tb`, `dv/model`), the CCL ones with its mask library and bound checkers (`dv/ccl`), the HDR ones with its scene loader and bound checkers (`dv/hdr`), unit testbenches of every block (`dv/units`), the bus interfaces, register driver and AXI memory model that the top-level testbenches share (`dv/common`), the HIST bound checkers and those of the shared modules (`dv/checkers`), macro models, and the spectral and HDR scene test cases (`dv/tests/cases`) |
 | `formal/` | SymbiYosys harnesses and proofs |
 | `model/` | protocol models of the private bins and their flushes |
 | `mutants/` | deliberate test bugs: the table of one-line faults and the scripts that draw, run and prove them |
 | `syn/` | constraints, layout configuration and result summaries |
-| `scripts/` | generator of the twiddle table (`python3 scripts/gen_twiddle_rom.py rtl/csw_twiddle_rom.v`, needs mpmath), and the open equivalence flow of `make regs-seq-equiv` |
+| `scripts/` | generator of the twiddle table (`python3 scripts/gen_twiddle_rom.py rtl/csw_twiddle_rom.v`, needs mpmath), generator of the HDR test scenes (`python3 scripts/gen_hdr_scenes.py`, needs NumPy), and the open equivalence flow of `make regs-seq-equiv` |
 | `tools/` | commands of the simulator, synthesis, router and equivalence checker; see `tools/README.rst` |
 
 ## Running
@@ -530,12 +533,12 @@ The test command is `make ci`, which `.ci/run` calls. It runs:
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both HIST builds and on `csw_ccl`, and Verible's format check of `rtl/` |
-| `make test` | unit and top-level tests of both blocks (HIST on both builds), with the throughput and latency measurements |
-| `make elab` | the synthesis tool reads each HIST build and `csw_ccl` and refuses latches, loops, undriven and multiply driven nets |
-| `make coverage` | every test of both blocks again under Verilator, each block gated on its own line, branch and cover point figures |
-| `make formal` | SymbiYosys proofs of units of both blocks at small sizes |
-| `make mutants` | the 60 deliberate test bugs, 30 a block, each in a copy of the repository against its test |
+| `make lint` | Verilator `-Wall` and slang on both HIST builds, on `csw_ccl` and on `csw_hdr`, and Verible's format check of `rtl/` |
+| `make test` | unit and top-level tests of the three blocks (HIST on both builds), with the throughput and latency measurements |
+| `make elab` | the synthesis tool reads each HIST build, `csw_ccl` and `csw_hdr` and refuses latches, loops, undriven and multiply driven nets |
+| `make coverage` | every HIST and CCL test again under Verilator, each block gated on its own line, branch and cover point figures (HDR not yet) |
+| `make formal` | SymbiYosys proofs of units of HIST and CCL at small sizes |
+| `make mutants` | the deliberate test bugs of `mutants/table.tsv`, 30 a block, each in a copy of the repository against its test, four at once |
 
 `.ci/run` on a clean clone with an empty `HOME` passed on commit `dc2a13b`
 in 50 minutes on this 8-core machine, which other jobs shared for its first
@@ -556,15 +559,18 @@ Outside CI:
 |---|---|
 | `make synth` | synthesis of both HIST builds whole, timed at the slow corner |
 | `make synth-ccl` | synthesis of the CCL block whole, timed at the slow corner |
+| `make synth-hdr` | synthesis of the HDR block whole, timed at the slow corner |
 | `make pnr` | layout of the units of both blocks one by one (`make pnr-ccl` for the CCL runs alone), timed at both corners, each routed netlist proved equal to its RTL |
 | `make gls` | each HIST build and `csw_ccl` synthesized whole, then top-level tests and a start from unknown state on each netlist (`GLS_BLOCKS=hist` or `ccl` for one block) |
 | `make gls-equiv` | the whole synthesized HIST builds and `csw_ccl` proved equal to their RTL |
 | `make regs-equiv` | the CCL register unit proved equal to that of the base commit it names by the equivalence checker |
+| `make out-equiv` | the CCL output unit proved equal to that of the base commit it names by the equivalence checker |
 | `make bins-equiv` | the shared bin unit of both builds proved equal to that of the base commit it names by the equivalence checker |
 | `make regs-seq-equiv` | the HIST register unit of both builds proved equal to that of the base commit by the open equivalence flow |
 | `make formal-extra` | proofs that do not finish within the time-out of `make formal` |
 | `make regress` | the random HIST top-level tests over many seeds (`SEEDS`, `SEED_START`, `REGRESS_TESTS`) |
 | `make regress-ccl` | the random and stress CCL tests over many seeds (`SEEDS`, `SEED_START`, `CCL_REGRESS_TESTS`) |
+| `make regress-hdr` | the random and error HDR top-level tests over many seeds (`SEEDS`, `SEED_START`, `HDR_REGRESS_TESTS`) |
 | `make model` | protocol models of the private bins |
 | `make spectral-cases` | rewrites the spectral test cases (needs NumPy) |
 
