@@ -99,39 +99,48 @@ module csw_hdr_fetch_group #(
   reg [2:0] bursts_reg;
   reg [GROUP_WIDTH-1:0] last_group_reg;
 
-  function [GROUP_WIDTH+3:0] slice_shape;  // {row end, bursts, last group}
-    input [DIM_WIDTH-1:0] remaining;
-    input [EXP_WIDTH-1:0] exposures;
-    input temporal;
-    reg full;
-    reg [3:0] unit_count;
-    reg [2:0] prev_bursts;
-    begin
-      full = |remaining[DIM_WIDTH-1:7];
-      unit_count = full ? 4'd8 : {1'b0, remaining[6:4]};
-      prev_bursts = temporal ? ((unit_count > 4'd4) ? 3'd2 : 3'd1) : 3'd0;
-      slice_shape = {
-        !(|remaining[DIM_WIDTH-1:8]) && (!remaining[7] || !(|remaining[6:0])),
-        exposures + prev_bursts,
-        {unit_count[2:0], 1'b0} - 4'd1
-      };
-    end
-  endfunction
-
   wire [DIM_WIDTH-1:0] next_remaining = row_end_reg ? width_reg :
       remaining_reg - SLICE_PIXELS[DIM_WIDTH-1:0];
   wire [DIM_WIDTH-1:0] next_rows_left = row_end_reg ?
       rows_left_reg - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1} : rows_left_reg;
-  wire [GROUP_WIDTH+3:0] next_shape = slice_shape(next_remaining, exposures_reg, temporal_reg);
-  wire next_row_end = next_shape[GROUP_WIDTH+3];
-  wire [2:0] next_bursts = next_shape[GROUP_WIDTH+2:GROUP_WIDTH];
-  wire next_two_halves = next_shape[GROUP_WIDTH-1];
   wire [SLOT_WIDTH-1:0] next_head = head_reg + {{(SLOT_WIDTH - 3) {1'b0}}, bursts_reg};
-  wire [GROUP_WIDTH+3:0] take_shape = slice_shape(job_width, job_exposures, job_temporal);
-  wire take_row_end = take_shape[GROUP_WIDTH+3];
-  wire [2:0] take_bursts = take_shape[GROUP_WIDTH+2:GROUP_WIDTH];
-  wire take_two_halves = take_shape[GROUP_WIDTH-1];
   wire [DIM_WIDTH-1:0] take_rows_left = job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
+
+  wire next_row_end;
+  wire [3:0] next_beats;
+  wire next_two_halves;
+  wire [2:0] next_bursts;
+  wire take_row_end;
+  wire [3:0] take_beats;
+  wire take_two_halves;
+  wire [2:0] take_bursts;
+
+  csw_hdr_fetch_shape u_next_shape (
+      .remaining(next_remaining),
+      .exposures(exposures_reg),
+      .temporal(temporal_reg),
+      .row_end(next_row_end),
+      .beats(next_beats),
+      .two_halves(next_two_halves),
+      .bursts(next_bursts)
+  );
+
+  csw_hdr_fetch_shape u_take_shape (
+      .remaining(job_width),
+      .exposures(job_exposures),
+      .temporal(job_temporal),
+      .row_end(take_row_end),
+      .beats(take_beats),
+      .two_halves(take_two_halves),
+      .bursts(take_bursts)
+  );
+
+  // Two groups a raw beat, so a full slice wraps to group 15
+  wire [GROUP_WIDTH-1:0] next_last_group = {next_beats[2:0], 1'b0} - 4'd1;
+  wire [GROUP_WIDTH-1:0] take_last_group = {take_beats[2:0], 1'b0} - 4'd1;
+  // verilator lint_off UNUSEDSIGNAL
+  wire unused_beats = &{1'b0, next_beats[3], take_beats[3]};
+  // verilator lint_on UNUSEDSIGNAL
 
   wire slice_last_group = (group_reg == last_group_reg);
   wire prev_half = group_reg[3];
@@ -288,7 +297,7 @@ module csw_hdr_fetch_group #(
       row_end_reg <= take_row_end;
       last_row_reg <= take_row_end && (take_rows_left == {DIM_WIDTH{1'b0}});
       bursts_reg <= take_bursts;
-      last_group_reg <= take_shape[GROUP_WIDTH-1:0];
+      last_group_reg <= take_last_group;
       last_mask_reg <= take_last_mask;
       raw_mask_reg <= take_raw_mask;
       prev_low_mask_reg <= take_prev_low_mask;
@@ -300,7 +309,7 @@ module csw_hdr_fetch_group #(
       row_end_reg <= next_row_end;
       last_row_reg <= next_row_end && (next_rows_left == {DIM_WIDTH{1'b0}});
       bursts_reg <= next_bursts;
-      last_group_reg <= next_shape[GROUP_WIDTH-1:0];
+      last_group_reg <= next_last_group;
       last_mask_reg <= next_last_mask;
       raw_mask_reg <= next_raw_mask;
       prev_low_mask_reg <= next_prev_low_mask;

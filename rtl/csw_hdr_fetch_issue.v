@@ -81,37 +81,40 @@ module csw_hdr_fetch_issue #(
   reg last_row_reg;
   reg [GAP_WIDTH-1:0] pace_reg;  // spacing less one
 
-  function [8:0] slice_shape;  // {row end, two halves, bursts, units}
-    input [DIM_WIDTH-1:0] remaining;
-    input [EXP_WIDTH-1:0] exposures;
-    input temporal;
-    reg full;
-    reg [3:0] unit_count;
-    reg two_halves;
-    reg [2:0] prev_bursts;
-    begin
-      full = |remaining[DIM_WIDTH-1:7];
-      unit_count = full ? 4'd8 : {1'b0, remaining[6:4]};
-      two_halves = (unit_count > 4'd4);
-      prev_bursts = temporal ? (two_halves ? 3'd2 : 3'd1) : 3'd0;
-      slice_shape = {
-        !(|remaining[DIM_WIDTH-1:8]) && (!remaining[7] || !(|remaining[6:0])),
-        two_halves,
-        exposures + prev_bursts,
-        unit_count
-      };
-    end
-  endfunction
-
   wire [DIM_WIDTH-1:0] next_remaining = row_end_reg ? width_reg :
       remaining_reg - SLICE_PIXELS[DIM_WIDTH-1:0];
   wire [DIM_WIDTH-1:0] next_rows_left = row_end_reg ?
       rows_left_reg - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1} : rows_left_reg;
-  wire [8:0] next_shape = slice_shape(next_remaining, exposures_reg, temporal_reg);
-  wire [3:0] next_units = next_shape[3:0];
-  wire [8:0] take_shape = slice_shape(job_width, job_exposures, job_temporal);
-  wire [3:0] take_units = take_shape[3:0];
   wire [DIM_WIDTH-1:0] take_rows_left = job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
+
+  wire next_row_end;
+  wire [3:0] next_units;
+  wire next_two_halves;
+  wire [2:0] next_bursts;
+  wire take_row_end;
+  wire [3:0] take_units;
+  wire take_two_halves;
+  wire [2:0] take_bursts;
+
+  csw_hdr_fetch_shape u_next_shape (
+      .remaining(next_remaining),
+      .exposures(exposures_reg),
+      .temporal(temporal_reg),
+      .row_end(next_row_end),
+      .beats(next_units),
+      .two_halves(next_two_halves),
+      .bursts(next_bursts)
+  );
+
+  csw_hdr_fetch_shape u_take_shape (
+      .remaining(job_width),
+      .exposures(job_exposures),
+      .temporal(job_temporal),
+      .row_end(take_row_end),
+      .beats(take_units),
+      .two_halves(take_two_halves),
+      .bursts(take_bursts)
+  );
 
   // A row start waits one cycle more to match the spare step that the denoise unit takes at
   // every row end, to keep the ring from gathering a group of backlog per row.
@@ -189,19 +192,19 @@ module csw_hdr_fetch_issue #(
       rows_left_reg <= take_rows_left;
       slice_reg <= {SLICE_WIDTH{1'b0}};
       units_reg <= take_units[2:0];
-      two_halves_reg <= take_shape[7];
-      bursts_reg <= take_shape[6:4];
-      row_end_reg <= take_shape[8];
-      last_row_reg <= take_shape[8] && (take_rows_left == {DIM_WIDTH{1'b0}});
+      two_halves_reg <= take_two_halves;
+      bursts_reg <= take_bursts;
+      row_end_reg <= take_row_end;
+      last_row_reg <= take_row_end && (take_rows_left == {DIM_WIDTH{1'b0}});
       pace_reg <= take_pace;
     end else if (load && last_burst) begin
       remaining_reg <= next_remaining;
       rows_left_reg <= next_rows_left;
       units_reg <= next_units[2:0];
-      two_halves_reg <= next_shape[7];
-      bursts_reg <= next_shape[6:4];
-      row_end_reg <= next_shape[8];
-      last_row_reg <= next_shape[8] && (next_rows_left == {DIM_WIDTH{1'b0}});
+      two_halves_reg <= next_two_halves;
+      bursts_reg <= next_bursts;
+      row_end_reg <= next_row_end;
+      last_row_reg <= next_row_end && (next_rows_left == {DIM_WIDTH{1'b0}});
       pace_reg <= next_pace;
       if (row_end_reg) begin
         for (exposure = 0; exposure < EXPOSURES; exposure = exposure + 1) begin

@@ -10,6 +10,7 @@ rtl/common/csw_write_retire.v
 rtl/csw_hdr_regs_queue.v
 rtl/csw_hdr_regs_sets.v
 rtl/csw_hdr_regs.v
+rtl/csw_hdr_fetch_shape.v
 rtl/csw_hdr_fetch_issue.v
 rtl/csw_hdr_fetch_ring.v
 rtl/csw_hdr_fetch_group.v

@@ -7,7 +7,7 @@ burst slots, and hands csw_hdr_merge one group of 8 pixels a cycle. The issue
 side and the group side walk the same slices of the same jobs in the same
 order, and they meet only at the ring: the issue side allocates slots, the
 landing side marks them landed, and the group side reads and frees them. No
-queue of slice records sits between them. The RTL is split into four files:
+queue of slice records sits between them. The RTL is split into five files:
 
 * ``csw_hdr_fetch``: the job context FIFO, the AXI read fields and the
   three parts below.
@@ -17,6 +17,9 @@ queue of slice records sits between them. The RTL is split into four files:
   and failed bits, and the eight RAM banks.
 * ``csw_hdr_fetch_group``: the group walk, bank reads, read error cut, the
   read pipeline and the output buffer.
+* ``csw_hdr_fetch_shape``: the shape of a slice (row end, raw beats,
+  previous-frame halves and bursts), used by both the issue and group sides
+  so that they always agree on it.
 
 Ports
 -----
