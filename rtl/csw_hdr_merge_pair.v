@@ -26,11 +26,9 @@ module csw_hdr_merge_pair #(
   localparam VALUE_WIDTH = `CSW_HDR_VALUE_WIDTH;
   localparam ALPHA_WIDTH = `CSW_HDR_BLEND_WIDTH;
   localparam FLAG_WIDTH = `CSW_HDR_FLAG_WIDTH;
-  localparam ROUND_SHIFT = `CSW_HDR_KNEE_SHIFT;
   localparam DIFF_WIDTH = VALUE_WIDTH + 1;
   localparam PRODUCT_WIDTH = DIFF_WIDTH + ALPHA_WIDTH + 1;
   localparam GHOST_BIT = CARRY_WIDTH - FLAG_WIDTH + PAIR;
-  localparam [ROUND_SHIFT-1:0] HALF = 8'h80;
 
   // DIFFERENCE AND THRESHOLD
   wire [ DIFF_WIDTH-1:0] forward = {1'b0, in_sample} - {1'b0, in_acc};
@@ -93,11 +91,18 @@ module csw_hdr_merge_pair #(
   end
 
   // ROUNDING
-  // acc + ((product + 128) >> 8) is taken as one add of acc * 256 + 128 and both
-  // carry-save words of the product.
-  wire [PRODUCT_WIDTH-1:0] rounded = {
-    {(PRODUCT_WIDTH - VALUE_WIDTH - ROUND_SHIFT) {1'b0}}, product_acc_reg, HALF
-  } + partial_sum_reg + partial_carry_reg;
+  wire [VALUE_WIDTH-1:0] rounded;
+
+  csw_hdr_round #(
+      .VALUE_WIDTH(VALUE_WIDTH),
+      .WIDTH(PRODUCT_WIDTH)
+  ) u_round (
+      .base(product_acc_reg),
+      .sum(partial_sum_reg),
+      .carry(partial_carry_reg),
+      .result(rounded)
+  );
+
   wire ghost = active && ghost_reg;
   wire keep = !active || (ghost_reg && !policy);
 
@@ -111,7 +116,7 @@ module csw_hdr_merge_pair #(
       end else if (ghost_reg) begin
         acc_reg <= product_sample_reg;
       end else begin
-        acc_reg <= rounded[ROUND_SHIFT+:VALUE_WIDTH];
+        acc_reg <= rounded;
       end
       carry_reg <= product_carry_reg | ({{(CARRY_WIDTH - 1) {1'b0}}, ghost} << GHOST_BIT);
     end
@@ -119,11 +124,5 @@ module csw_hdr_merge_pair #(
 
   assign out_acc   = acc_reg;
   assign out_carry = carry_reg;
-
-  // verilator lint_off UNUSEDSIGNAL
-  wire unused_rounded = &{
-    1'b0, rounded[ROUND_SHIFT-1:0], rounded[PRODUCT_WIDTH-1:ROUND_SHIFT+VALUE_WIDTH]
-  };
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -169,17 +169,23 @@ module csw_hdr_tnr_blend #(
       end
 
       // ROUNDED BLEND
-      // Both carry-save words are resolved here in one add with p * 256 + 128,
-      // which keeps the stage before to the partial products and inside the
-      // clock period. The sum lies between p and acc scaled by 256.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [PRODUCT_WIDTH-1:0] blend_sum = {{(PRODUCT_WIDTH - VALUE_WIDTH - 8) {1'b0}},
-                                            product_prev_reg, 8'h80} + partial_sum_reg +
-          partial_carry_reg;
-      /* verilator lint_on UNUSEDSIGNAL */
+      // The carry-save words are resolved here, which keeps the stage before to
+      // the partial products and inside the clock period. The result lies
+      // between p and acc.
+      wire [VALUE_WIDTH-1:0] blended;
+
+      csw_hdr_round #(
+          .VALUE_WIDTH(VALUE_WIDTH),
+          .WIDTH(PRODUCT_WIDTH)
+      ) u_round (
+          .base(product_prev_reg),
+          .sum(partial_sum_reg),
+          .carry(partial_carry_reg),
+          .result(blended)
+      );
 
       assign out_words[lane*WORD_WIDTH+:WORD_WIDTH] = {
-        product_kidx_reg, product_flags_reg, blend_sum[8+:VALUE_WIDTH]
+        product_kidx_reg, product_flags_reg, blended
       };
     end
   endgenerate
