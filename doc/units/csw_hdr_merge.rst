@@ -7,13 +7,14 @@ HDR interface specification, section Merge, bit for bit. It is a pipeline of
 ``LANES`` identical lanes with no state across groups, so every group is
 merged on its own and the unit takes one group a cycle.
 
-The unit is four modules. ``csw_hdr_merge`` holds the stall control, the
+The unit is five modules. ``csw_hdr_merge`` holds the stall control, the
 context pipeline, the parameter selection and the output skid buffer.
 ``csw_hdr_merge_lane`` linearizes the exposures of one pixel and forms the
 knee factors, and ``csw_hdr_merge_pair`` blends one exposure pair. Each lane
 holds ``EXPOSURES - 1`` pair instances in a chain. ``csw_hdr_multiply`` is
 the carry-save multiplier that the lane and the pair use for all their
-products, and that the denoise blend also uses.
+products, and ``csw_hdr_round`` is the rounded blend add of the pair. The
+denoise blend uses both of them too.
 
 Ports
 -----

@@ -129,7 +129,7 @@ The product stage leaves ``BLEND[kidx] * (acc - p)`` as two carry-save
 words from ``csw_hdr_multiply``, because the whole product in one stage was
 the worst path of the block. ``p * 256 + 128`` is a concatenation, so the
 output stage resolves the product, rounds and adds p in one three-input
-add.
+add (``csw_hdr_round``, the same module as in the merge pair).
 
 Pipeline
 --------
