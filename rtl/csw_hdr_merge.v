@@ -90,20 +90,6 @@ module csw_hdr_merge #(
     end
   endfunction
 
-  function [SET_WIDTH-1:0] pick_set;
-    input [PARAM_SETS*SET_WIDTH-1:0] sets;
-    input [SET_INDEX_WIDTH-1:0] index;
-    integer set;
-    begin
-      pick_set = {SET_WIDTH{1'b0}};
-      for (set = 0; set < PARAM_SETS; set = set + 1) begin
-        if (index == set[SET_INDEX_WIDTH-1:0]) begin
-          pick_set = sets[set*SET_WIDTH+:SET_WIDTH];
-        end
-      end
-    end
-  endfunction
-
   // STALL CONTROL
   // Every stage moves on the output skid buffer's registered ready, so
   // mrg_ready never reaches the pipeline in the same cycle.
@@ -149,7 +135,15 @@ module csw_hdr_merge #(
   // Each stage reads the set of the group that it holds, because the groups of
   // two jobs can be in the pipeline at once. Every select is made one stage
   // ahead and registered, to keep it out of the multiplies and the threshold add.
-  wire [SET_WIDTH-1:0] input_set = pick_set(param_sets, grp_set);
+  wire [SET_WIDTH-1:0] input_set;
+
+  csw_hdr_set_select #(
+      .PARAM_SETS(PARAM_SETS)
+  ) u_input_set (
+      .sets  (param_sets),
+      .index (grp_set),
+      .fields(input_set)
+  );
 
   wire [2*EXPOSURES*BLACK_WIDTH-1:0] black;
   wire [PAIRS*KNEE_WIDTH-1:0] knee;
@@ -183,8 +177,14 @@ module csw_hdr_merge #(
 
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair_set
       localparam ENTRY = 3 + 3 * pair;  // stage that feeds the pair
-      wire [SET_WIDTH-1:0] pair_set = pick_set(
-          param_sets, context_reg[ENTRY-1][CONTEXT_SET+:SET_INDEX_WIDTH]
+      wire [SET_WIDTH-1:0] pair_set;
+
+      csw_hdr_set_select #(
+          .PARAM_SETS(PARAM_SETS)
+      ) u_pair_set (
+          .sets  (param_sets),
+          .index (context_reg[ENTRY-1][CONTEXT_SET+:SET_INDEX_WIDTH]),
+          .fields(pair_set)
       );
       wire [EXP_WIDTH-1:0] exposures = context_reg[ENTRY+2][CONTEXT_EXPOSURES+:EXP_WIDTH];
 

@@ -258,24 +258,32 @@ module csw_hdr_tnr #(
   // Q STAGE
   // Both differences are formed so that |acc - p| needs a select, not a negate.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [       SET_WIDTH-1:0] diff_fields = param_sets[diff_set_reg*SET_WIDTH+:SET_WIDTH];
+  wire [SET_WIDTH-1:0] diff_fields;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg                         q_valid_reg;
-  reg                         q_read_reg;
-  reg                         q_write_reg;
-  reg                         q_write_both_reg;
-  reg                         q_parity_reg;
-  reg  [     GROUP_WIDTH-1:0] q_group_reg;
-  reg                         q_temporal_reg;
-  reg  [ SET_INDEX_WIDTH-1:0] q_set_reg;
-  reg  [      SIDE_WIDTH-1:0] q_side_reg;
-  reg                         q_left_repeat_reg;
-  reg                         q_right_repeat_reg;
-  reg  [    CENTRE_WIDTH-1:0] q_centre_reg;
-  reg  [     SHIFT_WIDTH-1:0] q_shift_reg;
-  reg  [LANES*DIFF_WIDTH-1:0] q_up_reg;
-  reg  [LANES*DIFF_WIDTH-1:0] q_down_reg;
+  csw_hdr_set_select #(
+      .PARAM_SETS(PARAM_SETS)
+  ) u_diff_set (
+      .sets  (param_sets),
+      .index (diff_set_reg),
+      .fields(diff_fields)
+  );
+
+  reg                        q_valid_reg;
+  reg                        q_read_reg;
+  reg                        q_write_reg;
+  reg                        q_write_both_reg;
+  reg                        q_parity_reg;
+  reg [     GROUP_WIDTH-1:0] q_group_reg;
+  reg                        q_temporal_reg;
+  reg [ SET_INDEX_WIDTH-1:0] q_set_reg;
+  reg [      SIDE_WIDTH-1:0] q_side_reg;
+  reg                        q_left_repeat_reg;
+  reg                        q_right_repeat_reg;
+  reg [    CENTRE_WIDTH-1:0] q_centre_reg;
+  reg [     SHIFT_WIDTH-1:0] q_shift_reg;
+  reg [LANES*DIFF_WIDTH-1:0] q_up_reg;
+  reg [LANES*DIFF_WIDTH-1:0] q_down_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -60,16 +60,32 @@ module csw_hdr_tnr_blend #(
   end
 
   // Only the temporal fields of a set are read here.
+  reg [SET_INDEX_WIDTH-1:0] motion_set_reg;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [      SET_WIDTH-1:0] in_fields = param_sets[in_set*SET_WIDTH+:SET_WIDTH];
-  reg  [SET_INDEX_WIDTH-1:0] motion_set_reg;
-  wire [      SET_WIDTH-1:0] motion_fields = param_sets[motion_set_reg*SET_WIDTH+:SET_WIDTH];
+  wire [SET_WIDTH-1:0] in_fields;
+  wire [SET_WIDTH-1:0] motion_fields;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg                        motion_temporal_reg;
-  reg  [     SIDE_WIDTH-1:0] motion_side_reg;
-  reg  [     SIDE_WIDTH-1:0] factor_side_reg;
-  reg  [     SIDE_WIDTH-1:0] product_side_reg;
+  csw_hdr_set_select #(
+      .PARAM_SETS(PARAM_SETS)
+  ) u_in_set (
+      .sets  (param_sets),
+      .index (in_set),
+      .fields(in_fields)
+  );
+
+  csw_hdr_set_select #(
+      .PARAM_SETS(PARAM_SETS)
+  ) u_motion_set (
+      .sets  (param_sets),
+      .index (motion_set_reg),
+      .fields(motion_fields)
+  );
+
+  reg                  motion_temporal_reg;
+  reg [SIDE_WIDTH-1:0] motion_side_reg;
+  reg [SIDE_WIDTH-1:0] factor_side_reg;
+  reg [SIDE_WIDTH-1:0] product_side_reg;
 
   always @(posedge clk) begin
     motion_temporal_reg <= in_temporal;

@@ -17,6 +17,7 @@ rtl/csw_hdr_fetch_group.v
 rtl/csw_hdr_fetch.v
 rtl/csw_hdr_multiply.v
 rtl/csw_hdr_round.v
+rtl/csw_hdr_set_select.v
 rtl/csw_hdr_merge_pair.v
 rtl/csw_hdr_merge_lane.v
 rtl/csw_hdr_merge.v

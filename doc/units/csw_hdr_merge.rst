@@ -7,14 +7,15 @@ HDR interface specification, section Merge, bit for bit. It is a pipeline of
 ``LANES`` identical lanes with no state across groups, so every group is
 merged on its own and the unit takes one group a cycle.
 
-The unit is five modules. ``csw_hdr_merge`` holds the stall control, the
+The unit is six modules. ``csw_hdr_merge`` holds the stall control, the
 context pipeline, the parameter selection and the output skid buffer.
 ``csw_hdr_merge_lane`` linearizes the exposures of one pixel and forms the
 knee factors, and ``csw_hdr_merge_pair`` blends one exposure pair. Each lane
 holds ``EXPOSURES - 1`` pair instances in a chain. ``csw_hdr_multiply`` is
 the carry-save multiplier that the lane and the pair use for all their
-products, and ``csw_hdr_round`` is the rounded blend add of the pair. The
-denoise blend uses both of them too.
+products, and ``csw_hdr_round`` is the rounded blend add of the pair.
+``csw_hdr_set_select`` picks a parameter set by its index and gives zeros
+for an index past the last set. The denoise unit uses all three as well.
 
 Ports
 -----

@@ -1,5 +1,5 @@
 HDR_MERGE_FILES := +incdir+rtl/include rtl/common/csw_skid.v \
-  rtl/csw_hdr_multiply.v rtl/csw_hdr_round.v rtl/csw_hdr_merge_pair.v \
+  rtl/csw_hdr_multiply.v rtl/csw_hdr_round.v rtl/csw_hdr_set_select.v rtl/csw_hdr_merge_pair.v \
   rtl/csw_hdr_merge_lane.v rtl/csw_hdr_merge.v \
   dv/hdr/checkers/csw_hdr_merge_checker.sv dv/hdr/checkers/csw_hdr_merge_bind.sv \
   dv/checkers/csw_skid_checker.sv dv/checkers/csw_skid_bind.sv \

@@ -1,6 +1,6 @@
 HDR_TNR_FILES := +incdir+rtl/include rtl/common/csw_fifo.v rtl/common/csw_ram_1r1w.v \
   dv/macros/fakeregfile_128x64.v $(wildcard rtl/csw_hdr_multiply.v) rtl/csw_hdr_round.v \
-  rtl/csw_hdr_tnr_window.v rtl/csw_hdr_tnr_blend.v rtl/csw_hdr_tnr.v \
+  rtl/csw_hdr_set_select.v rtl/csw_hdr_tnr_window.v rtl/csw_hdr_tnr_blend.v rtl/csw_hdr_tnr.v \
   dv/hdr/checkers/csw_hdr_tnr_checker.sv dv/hdr/checkers/csw_hdr_tnr_bind.sv \
   dv/checkers/csw_fifo_checker.sv dv/checkers/csw_fifo_bind.sv \
   dv/units/hdr_tnr/tb_hdr_tnr.sv
