@@ -66,9 +66,10 @@ module csw_hdr_fetch #(
 );
 
   localparam ADDR_WIDTH = `CSW_ADDR_WIDTH;
-  localparam BLOCK_WIDTH = ADDR_WIDTH - 8;
+  localparam BLOCK_SHIFT = `CSW_HDR_BLOCK_SHIFT;
+  localparam BLOCK_WIDTH = ADDR_WIDTH - BLOCK_SHIFT;
   localparam STRIDE_WIDTH = `CSW_STRIDE_WIDTH;
-  localparam STRIDE_BLOCK_WIDTH = STRIDE_WIDTH - 8;
+  localparam STRIDE_BLOCK_WIDTH = STRIDE_WIDTH - BLOCK_SHIFT;
   localparam DIM_WIDTH = `CSW_DIM_WIDTH;
   localparam EXP_WIDTH = `CSW_HDR_EXP_WIDTH;
   localparam FORMAT_WIDTH = `CSW_HDR_FORMAT_WIDTH;
@@ -77,7 +78,7 @@ module csw_hdr_fetch #(
   localparam BANKS = `CSW_HDR_RING_BANKS;
   localparam SLOT_WIDTH = $clog2(SLOTS);
   localparam FREE_WIDTH = $clog2(SLOTS + 1);
-  localparam JOBS = 8;
+  localparam JOBS = `CSW_HDR_JOB_DEPTH;
   localparam JOB_WIDTH = $clog2(JOBS);
   localparam JOB_POINTER_WIDTH = JOB_WIDTH + 1;
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -117,7 +118,7 @@ module csw_hdr_fetch #(
   always @(*) begin
     for (exposure = 0; exposure < EXPOSURES; exposure = exposure + 1) begin
       push_exp_block[exposure*BLOCK_WIDTH+:BLOCK_WIDTH] =
-          job_exp_base[exposure*ADDR_WIDTH+8+:BLOCK_WIDTH];
+          job_exp_base[exposure*ADDR_WIDTH+BLOCK_SHIFT+:BLOCK_WIDTH];
     end
   end
 
@@ -153,9 +154,9 @@ module csw_hdr_fetch #(
         job_width,
         job_height,
         push_exp_block,
-        job_raw_stride[STRIDE_WIDTH-1:8],
-        job_prev_base[ADDR_WIDTH-1:8],
-        job_out_stride[STRIDE_WIDTH-1:8]
+        job_raw_stride[STRIDE_WIDTH-1:BLOCK_SHIFT],
+        job_prev_base[ADDR_WIDTH-1:BLOCK_SHIFT],
+        job_out_stride[STRIDE_WIDTH-1:BLOCK_SHIFT]
       };
     end
   end
@@ -280,10 +281,10 @@ module csw_hdr_fetch #(
   wire unused_inputs = &{
     1'b0,
     m_axi_rid,
-    job_raw_stride[7:0],
-    job_prev_base[7:0],
-    job_out_stride[7:0],
-    job_exp_base[7:0],
+    job_raw_stride[BLOCK_SHIFT-1:0],
+    job_prev_base[BLOCK_SHIFT-1:0],
+    job_out_stride[BLOCK_SHIFT-1:0],
+    job_exp_base[BLOCK_SHIFT-1:0],
     MAX_WIDTH[0],
     MAX_HEIGHT[0],
     PARAM_SETS[0]

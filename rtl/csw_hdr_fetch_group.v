@@ -69,7 +69,14 @@ module csw_hdr_fetch_group #(
   localparam HALF_BITS = AXI_DATA_WIDTH / 2;
   localparam ITEM_WIDTH = RAW_BITS + PREV_BITS + 2 * COORD_WIDTH + EXP_WIDTH + SET_INDEX_WIDTH + 6;
   localparam OUT_DEPTH = 4;
+  localparam LANE_SHIFT = $clog2(LANES);
   localparam OUT_COUNT_WIDTH = $clog2(OUT_DEPTH + 1);
+
+  // Raw value masks of the formats
+  localparam [RAW_WIDTH-1:0] MASK_10 = 16'h03ff;
+  localparam [RAW_WIDTH-1:0] MASK_12 = 16'h0fff;
+  localparam [RAW_WIDTH-1:0] MASK_14 = 16'h3fff;
+  localparam [RAW_WIDTH-1:0] MASK_16 = 16'hffff;
 
   localparam STATE_IDLE = 2'd0;
   localparam STATE_RUN = 2'd1;
@@ -346,7 +353,7 @@ module csw_hdr_fetch_group #(
     end
   endgenerate
 
-  wire [COORD_WIDTH-1:0] column = {slice_reg, group_reg, 3'b000};
+  wire [COORD_WIDTH-1:0] column = {slice_reg, group_reg, {LANE_SHIFT{1'b0}}};
 
   // READ PIPELINE
   // Two stages follow the two-cycle RAM read with the group's fields.
@@ -406,9 +413,9 @@ module csw_hdr_fetch_group #(
           item_last} = read2_meta_reg;
 
   // GROUP FORMAT
-  wire [RAW_WIDTH-1:0] format_mask = (item_format == `CSW_HDR_FORMAT_10) ? 16'h03ff :
-      (item_format == `CSW_HDR_FORMAT_12) ? 16'h0fff :
-      (item_format == `CSW_HDR_FORMAT_14) ? 16'h3fff : 16'hffff;
+  wire [RAW_WIDTH-1:0] format_mask = (item_format == `CSW_HDR_FORMAT_10) ? MASK_10 :
+      (item_format == `CSW_HDR_FORMAT_12) ? MASK_12 :
+      (item_format == `CSW_HDR_FORMAT_14) ? MASK_14 : MASK_16;
   wire [BANK_WIDTH-1:0] prev_bank = item_head + item_exposures[BANK_WIDTH-1:0] +
       {{(BANK_WIDTH - 1) {1'b0}}, item_prev_half};
   // Flag bits of the previous words are dropped.

@@ -9,17 +9,17 @@ module csw_hdr_fetch_issue #(
     input wire rst_n,
 
     // JOB CONTEXT
-    input  wire                                     job_valid,
-    input  wire                                     job_bad,
-    input  wire [           `CSW_HDR_EXP_WIDTH-1:0] job_exposures,
-    input  wire                                     job_temporal,
-    input  wire [               `CSW_DIM_WIDTH-1:0] job_width,
-    input  wire [               `CSW_DIM_WIDTH-1:0] job_height,
-    input  wire [EXPOSURES*(`CSW_ADDR_WIDTH-8)-1:0] job_exp_block,         // bases in 256 B
-    input  wire [          `CSW_STRIDE_WIDTH-8-1:0] job_raw_stride_block,
-    input  wire [            `CSW_ADDR_WIDTH-8-1:0] job_prev_block,
-    input  wire [          `CSW_STRIDE_WIDTH-8-1:0] job_out_stride_block,
-    output wire                                     job_done,
+    input  wire                                                        job_valid,
+    input  wire                                                        job_bad,
+    input  wire [                              `CSW_HDR_EXP_WIDTH-1:0] job_exposures,
+    input  wire                                                        job_temporal,
+    input  wire [                                  `CSW_DIM_WIDTH-1:0] job_width,
+    input  wire [                                  `CSW_DIM_WIDTH-1:0] job_height,
+    input  wire [EXPOSURES*(`CSW_ADDR_WIDTH-`CSW_HDR_BLOCK_SHIFT)-1:0] job_exp_block,
+    input  wire [          `CSW_STRIDE_WIDTH-`CSW_HDR_BLOCK_SHIFT-1:0] job_raw_stride_block,
+    input  wire [            `CSW_ADDR_WIDTH-`CSW_HDR_BLOCK_SHIFT-1:0] job_prev_block,
+    input  wire [          `CSW_STRIDE_WIDTH-`CSW_HDR_BLOCK_SHIFT-1:0] job_out_stride_block,
+    output wire                                                        job_done,
 
     // RING
     input  wire [$clog2(`CSW_HDR_RING_SLOTS+1)-1:0] slots_free,
@@ -35,8 +35,12 @@ module csw_hdr_fetch_issue #(
 
   localparam DIM_WIDTH = `CSW_DIM_WIDTH;
   localparam EXP_WIDTH = `CSW_HDR_EXP_WIDTH;
-  localparam BLOCK_WIDTH = `CSW_ADDR_WIDTH - 8;
-  localparam STRIDE_BLOCK_WIDTH = `CSW_STRIDE_WIDTH - 8;
+  localparam BLOCK_SHIFT = `CSW_HDR_BLOCK_SHIFT;
+  localparam BLOCK_WIDTH = `CSW_ADDR_WIDTH - BLOCK_SHIFT;
+  localparam STRIDE_BLOCK_WIDTH = `CSW_STRIDE_WIDTH - BLOCK_SHIFT;
+  localparam GROUP_SHIFT = 3;  // 8-pixel groups
+  localparam BEATS_WIDTH = 4;  // raw beats of a slice stream, 1 to 8
+  localparam [2:0] HALF_LEN = 3'd7;  // a whole previous-frame half, beats less one
   localparam SLICE_PIXELS = `CSW_HDR_SLICE_PIXELS;
   localparam SLICE_WIDTH = `CSW_HDR_COORD_WIDTH - $clog2(SLICE_PIXELS);
   localparam FREE_WIDTH = $clog2(`CSW_HDR_RING_SLOTS + 1);
@@ -88,11 +92,11 @@ module csw_hdr_fetch_issue #(
   wire [DIM_WIDTH-1:0] take_rows_left = job_height - {{(DIM_WIDTH - 1) {1'b0}}, 1'b1};
 
   wire next_row_end;
-  wire [3:0] next_units;
+  wire [BEATS_WIDTH-1:0] next_units;
   wire next_two_halves;
   wire [2:0] next_bursts;
   wire take_row_end;
-  wire [3:0] take_units;
+  wire [BEATS_WIDTH-1:0] take_units;
   wire take_two_halves;
   wire [2:0] take_bursts;
 
@@ -118,9 +122,11 @@ module csw_hdr_fetch_issue #(
 
   // A row start waits one cycle more to match the spare step that the denoise unit takes at
   // every row end, to keep the ring from gathering a group of backlog per row.
-  wire [GAP_WIDTH-1:0] next_pace = {{(GAP_WIDTH - 5) {1'b0}}, next_units, 1'b0} +
-      {{(GAP_WIDTH - 1) {1'b0}}, row_end_reg} - {{(GAP_WIDTH - 1) {1'b0}}, 1'b1};
-  wire [GAP_WIDTH-1:0] take_pace = {{(GAP_WIDTH - 5) {1'b0}}, take_units, 1'b0} + drain_wait_reg;
+  wire [GAP_WIDTH-1:0] next_groups = {{(GAP_WIDTH - BEATS_WIDTH - 1) {1'b0}}, next_units, 1'b0};
+  wire [GAP_WIDTH-1:0] take_groups = {{(GAP_WIDTH - BEATS_WIDTH - 1) {1'b0}}, take_units, 1'b0};
+  wire [GAP_WIDTH-1:0] next_pace = next_groups + {{(GAP_WIDTH - 1) {1'b0}}, row_end_reg} -
+      {{(GAP_WIDTH - 1) {1'b0}}, 1'b1};
+  wire [GAP_WIDTH-1:0] take_pace = take_groups + drain_wait_reg;
 
   wire [2:0] slice_bursts = bursts_reg;
   wire last_burst = (burst_reg == slice_bursts - 3'd1);
@@ -148,14 +154,14 @@ module csw_hdr_fetch_issue #(
   };
   // Lengths in beats less one, 3 bits wide, so a count of 8 wraps to 7.
   wire [2:0] raw_len = units_reg - 3'd1;
-  wire [2:0] prev_len = (!half && two_halves_reg) ? 3'd7 : {units_reg[1:0], 1'b0} - 3'd1;
+  wire [2:0] prev_len = (!half && two_halves_reg) ? HALF_LEN : {units_reg[1:0], 1'b0} - 3'd1;
 
   wire take = !busy_reg && job_valid;
   wire job_end = load && last_burst && last_row_reg;
 
   assign job_done = (take && job_bad) || job_end;
   assign slot_alloc = load;
-  assign ar_addr = {ar_block_reg, 8'h00};
+  assign ar_addr = {ar_block_reg, {BLOCK_SHIFT{1'b0}}};
   assign ar_len = {5'd0, ar_len_reg};
   assign ar_valid = ar_valid_reg;
 
@@ -258,7 +264,7 @@ module csw_hdr_fetch_issue #(
     if (!rst_n) begin
       drain_wait_reg <= {GAP_WIDTH{1'b0}};
     end else if (job_end) begin
-      drain_wait_reg <= width_reg[3+:GAP_WIDTH] + DRAIN_EXTRA;
+      drain_wait_reg <= width_reg[GROUP_SHIFT+:GAP_WIDTH] + DRAIN_EXTRA;
     end
   end
 

@@ -44,7 +44,9 @@ module csw_hdr_merge #(
 );
 
   localparam PAIRS = EXPOSURES - 1;
-  localparam STAGES = 3 + 3 * PAIRS;  // linearize in 3, then 3 a pair
+  localparam LINEAR_STAGES = 3;
+  localparam PAIR_STAGES = 3;
+  localparam STAGES = LINEAR_STAGES + PAIR_STAGES * PAIRS;
   localparam SET_WIDTH = `CSW_HDR_SET_WIDTH;
   localparam SET_INDEX_WIDTH = `CSW_HDR_SET_INDEX_WIDTH;
   localparam RAW_WIDTH = `CSW_HDR_RAW_WIDTH;
@@ -176,7 +178,8 @@ module csw_hdr_merge #(
     end
 
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pair_set
-      localparam ENTRY = 3 + 3 * pair;  // stage that feeds the pair
+      localparam ENTRY = LINEAR_STAGES + PAIR_STAGES * pair;  // stage that feeds the pair
+      localparam LAST = ENTRY + PAIR_STAGES - 1;  // last stage of the pair
       wire [SET_WIDTH-1:0] pair_set;
 
       csw_hdr_set_select #(
@@ -186,7 +189,7 @@ module csw_hdr_merge #(
           .index (context_reg[ENTRY-1][CONTEXT_SET+:SET_INDEX_WIDTH]),
           .fields(pair_set)
       );
-      wire [EXP_WIDTH-1:0] exposures = context_reg[ENTRY+2][CONTEXT_EXPOSURES+:EXP_WIDTH];
+      wire [EXP_WIDTH-1:0] exposures = context_reg[LAST][CONTEXT_EXPOSURES+:EXP_WIDTH];
 
       assign knee[pair*KNEE_WIDTH+:KNEE_WIDTH] =
           input_set[`CSW_HDR_SET_KNEE+pair*KNEE_WIDTH+:KNEE_WIDTH];
@@ -207,7 +210,7 @@ module csw_hdr_merge #(
       end
 
       assign active[pair] = (exposures > pair + 1);
-      assign policy[pair] = context_reg[ENTRY+2][CONTEXT_POLICY];
+      assign policy[pair] = context_reg[LAST][CONTEXT_POLICY];
 
       // verilator lint_off UNUSEDSIGNAL
       wire unused_pair_set = &{1'b0, pair_set};

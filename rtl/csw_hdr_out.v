@@ -69,7 +69,7 @@ module csw_hdr_out #(
   localparam BURST_BEATS = `CSW_BURST_BOUNDARY / BUS_BYTES;
   localparam LEN_WIDTH = $clog2(BURST_BEATS);
   localparam TALLY_WIDTH = $clog2(LANES + 1);
-  localparam JOB_DEPTH = 8;
+  localparam JOB_DEPTH = `CSW_HDR_JOB_DEPTH;
   localparam BEAT_DEPTH = 16;
   localparam ADDRESS_DEPTH = 4;
   localparam LENGTH_DEPTH = BEAT_DEPTH;  // every burst in it still has a beat queued

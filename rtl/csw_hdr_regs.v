@@ -68,10 +68,10 @@ module csw_hdr_regs #(
   localparam COUNT_WIDTH = `CSW_HDR_COUNT_WIDTH;
   localparam TAG_WIDTH = `CSW_TAG_WIDTH;
   localparam SET_INDEX_WIDTH = `CSW_HDR_SET_INDEX_WIDTH;
-  localparam QUEUE_DEPTH = 8;
-  localparam QUEUE_COUNT_WIDTH = 4;
-  localparam DONE_DEPTH = 8;
-  localparam DONE_COUNT_WIDTH = 4;
+  localparam QUEUE_DEPTH = `CSW_HDR_JOB_DEPTH;
+  localparam QUEUE_COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
+  localparam DONE_DEPTH = `CSW_HDR_JOB_DEPTH;
+  localparam DONE_COUNT_WIDTH = $clog2(DONE_DEPTH + 1);
   localparam LOCK_WIDTH = $clog2(QUEUE_DEPTH + DONE_DEPTH + 1);
   localparam ERROR_WIDTH = 5;
   localparam STATUS_SETS = 4;

@@ -68,6 +68,11 @@ module csw_hdr_regs_sets #(
   localparam WORD_UNMAPPED = 23;
   localparam WORD_BLEND = 24;
 
+  // Upper fields of the packed words
+  localparam FIELD_SLOPE = 16;
+  localparam FIELD_SHIFT = 24;
+  localparam FIELD_BLEND_HIGH = 16;
+
   // ADDRESS DECODE
   // The windows fill word addresses 0x100 to 0x17F, one every 32 words.
   localparam [2:0] WINDOWS_CODE = 3'b010;
@@ -113,8 +118,8 @@ module csw_hdr_regs_sets #(
 
   wire [BLEND_WIDTH-1:0] blend_low = (merged[BLEND_WIDTH-1:0] > BLEND_MAX) ? BLEND_MAX :
       merged[BLEND_WIDTH-1:0];
-  wire [BLEND_WIDTH-1:0] blend_high = (merged[16+:BLEND_WIDTH] > BLEND_MAX) ? BLEND_MAX :
-      merged[16+:BLEND_WIDTH];
+  wire [BLEND_WIDTH-1:0] blend_high_raw = merged[FIELD_BLEND_HIGH+:BLEND_WIDTH];
+  wire [BLEND_WIDTH-1:0] blend_high = (blend_high_raw > BLEND_MAX) ? BLEND_MAX : blend_high_raw;
 
   // SETS
   genvar set_index;
@@ -145,11 +150,13 @@ module csw_hdr_regs_sets #(
           for (index = 0; index < PAIRS; index = index + 1) begin
             if (select[WORD_KNEE+index]) begin
               set_reg[`CSW_HDR_SET_KNEE+index*KNEE_WIDTH+:KNEE_WIDTH] <= merged[KNEE_WIDTH-1:0];
-              set_reg[`CSW_HDR_SET_SLOPE+index*SLOPE_WIDTH+:SLOPE_WIDTH] <= merged[16+:SLOPE_WIDTH];
+              set_reg[`CSW_HDR_SET_SLOPE+index*SLOPE_WIDTH+:SLOPE_WIDTH] <=
+                  merged[FIELD_SLOPE+:SLOPE_WIDTH];
             end
             if (select[WORD_GHOST+index]) begin
               set_reg[`CSW_HDR_SET_BASE+index*BASE_WIDTH+:BASE_WIDTH] <= merged[BASE_WIDTH-1:0];
-              set_reg[`CSW_HDR_SET_SHIFT+index*SHIFT_WIDTH+:SHIFT_WIDTH] <= merged[24+:SHIFT_WIDTH];
+              set_reg[`CSW_HDR_SET_SHIFT+index*SHIFT_WIDTH+:SHIFT_WIDTH] <=
+                  merged[FIELD_SHIFT+:SHIFT_WIDTH];
             end
           end
           if (select[WORD_SAT]) begin
@@ -210,9 +217,9 @@ module csw_hdr_regs_sets #(
       assign set_words[(FIRST_WORD+WORD_UNMAPPED)*DATA_WIDTH+:DATA_WIDTH] = {DATA_WIDTH{1'b0}};
       for (entry = 0; entry < BLEND_WORDS; entry = entry + 1) begin : g_blend
         assign set_words[(FIRST_WORD+WORD_BLEND+entry)*DATA_WIDTH+:DATA_WIDTH] = {
-          {(16 - BLEND_WIDTH) {1'b0}},
+          {(FIELD_BLEND_HIGH - BLEND_WIDTH) {1'b0}},
           set_reg[`CSW_HDR_SET_BLEND+(2*entry+1)*BLEND_WIDTH+:BLEND_WIDTH],
-          {(16 - BLEND_WIDTH) {1'b0}},
+          {(FIELD_BLEND_HIGH - BLEND_WIDTH) {1'b0}},
           set_reg[`CSW_HDR_SET_BLEND+2*entry*BLEND_WIDTH+:BLEND_WIDTH]
         };
       end

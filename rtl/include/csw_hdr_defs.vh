@@ -2,6 +2,9 @@
 `ifndef CSW_HDR_DEFS_VH
 `define CSW_HDR_DEFS_VH
 
+// JOBS
+`define CSW_HDR_JOB_DEPTH 8
+
 // COORDINATES AND COUNTS
 `define CSW_HDR_COORD_WIDTH 12
 `define CSW_HDR_COUNT_WIDTH 25
@@ -66,6 +69,7 @@
 `define CSW_HDR_SET_WIDTH 780
 
 // FETCH SLICES AND LANDING RING
+`define CSW_HDR_BLOCK_SHIFT 8  // frame bases and strides in 256-byte blocks
 `define CSW_HDR_SLICE_PIXELS 128
 `define CSW_HDR_PREV_BURST_PIXELS 64
 `define CSW_HDR_RING_SLOTS 64
