@@ -59,8 +59,9 @@ module csw_hdr_tnr_blend #(
     end
   end
 
-  // Only the temporal fields of a set are read here.
   reg [SET_INDEX_WIDTH-1:0] motion_set_reg;
+
+  // Only the temporal fields of a set are read here.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SET_WIDTH-1:0] in_fields;
   wire [SET_WIDTH-1:0] motion_fields;

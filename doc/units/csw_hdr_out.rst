@@ -88,7 +88,8 @@ burst entry goes into the retirement queue in the same cycle. At the AW
 handshake the length moves into a 16-entry length FIFO that paces the data
 channel, so the first ``wvalid`` of a burst comes at least one cycle after
 its ``awvalid``. ``wlast`` is raised when the beat index reaches the head
-length. Every entry of the length FIFO still has a beat in the beat FIFO,
+length, and is held low while the length FIFO is empty because its storage
+is not reset. Every entry of the length FIFO still has a beat in the beat FIFO,
 so the length FIFO never overflows and needs no ready of its own.
 
 With no write backpressure the intake takes a group every cycle. The beat

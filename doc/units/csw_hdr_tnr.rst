@@ -187,8 +187,11 @@ Reset
 -----
 
 The step valid bits, the pending spare, drain and marker states, the job
-flag and the reservation count are reset, and the FIFO is empty after the
-first reset edge. The window registers, the line buffers and the data
+flag, the job's last row, set and temporal flag, and the reservation count
+are reset, and the FIFO is empty after the first reset edge. The last row,
+set and temporal flag are reset because a marker that comes before any group
+of a job (a bad job, or a read error cut at group 0) takes them for its
+step. The window registers, the line buffers and the data
 stages are not reset. A row 0 overwrites the buffers, and the first group of
 a row never uses the window registers of the group before. ``mrg_ready`` is
 gated with ``rst_n`` and is high in the first cycle after reset.
