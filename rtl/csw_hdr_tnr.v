@@ -58,16 +58,10 @@ module csw_hdr_tnr #(
   // within the 4,096-bit flop array limit, which 16 entries (4,528 bits) pass.
   localparam FIFO_DEPTH = 12;
   localparam FIFO_COUNT_WIDTH = $clog2(FIFO_DEPTH + 1);
-  localparam RESULT_FLAGS = 3;  // marker, read error, last
-  localparam RESULT_WIDTH = RESULT_FLAGS + 2 * COORD_WIDTH + LANES * WORD_WIDTH;
 
   // Step fields carried to the output, flags at the top
   localparam SIDE_FLAGS = 4;
   localparam SIDE_WIDTH = SIDE_FLAGS + COORD_WIDTH + GROUP_WIDTH;
-  localparam SIDE_EMIT = SIDE_WIDTH - 1;
-  localparam SIDE_MARKER = SIDE_WIDTH - 2;
-  localparam SIDE_READ_ERROR = SIDE_WIDTH - 3;
-  localparam SIDE_LAST = SIDE_WIDTH - 4;
   localparam WINDOW_SIDE_WIDTH = SIDE_WIDTH + SET_INDEX_WIDTH + 1;
 
   // STEP ISSUE
@@ -425,6 +419,13 @@ module csw_hdr_tnr #(
   );
 
   // OUTPUT FIFO
+  localparam SIDE_EMIT = SIDE_WIDTH - 1;
+  localparam SIDE_MARKER = SIDE_WIDTH - 2;
+  localparam SIDE_READ_ERROR = SIDE_WIDTH - 3;
+  localparam SIDE_LAST = SIDE_WIDTH - 4;
+  localparam RESULT_FLAGS = 3;  // marker, read error, last
+  localparam RESULT_WIDTH = RESULT_FLAGS + 2 * COORD_WIDTH + LANES * WORD_WIDTH;
+
   wire blend_emit = blend_side[SIDE_EMIT];
   wire blend_marker = blend_side[SIDE_MARKER];
   wire blend_read_error = blend_side[SIDE_READ_ERROR];
