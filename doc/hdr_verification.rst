@@ -83,8 +83,10 @@ The scoreboard checks:
   flight.
 
 Every test has a cycle watchdog and a fixed seed, and ``HDR_SEED`` replaces
-the seeds. ``make regress-hdr`` runs the random and error tests over many
-seeds (``SEEDS``, ``SEED_START``).
+the seeds. ``make regress-hdr`` runs 19 of the random, error and reset tests
+over many seeds (``SEEDS``, ``SEED_START``, ``HDR_REGRESS_TESTS``). On commit
+``153eb7b``, ``make regress-hdr SEEDS=8`` passed all 152 runs of seeds 1 to
+8.
 
 =============================  ===============================================================
 Test                           Contents

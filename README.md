@@ -512,6 +512,157 @@ all 1,152 runs of the 36 random and stress tests passed over seeds 1 to 32.
 - The run extraction was tested with 16 lanes only, the shipped value, and
   `csw_ccl_out` supports only the 256-bit bus.
 
+## Coswig-HDR
+
+Coswig-HDR merges up to four raw exposures of one scene into one 24-bit
+linear frame and blends it with the previous output frame under a 3x3
+motion measure (temporal denoise). For each job it reads the exposures
+(longest first) and, with denoise, the previous frame over the AXI4 read
+master, linearizes each exposure with a black level per position in the 2x2
+pixel quad and a gain, blends neighbouring exposures across a knee with a
+ghost test that falls back to one exposure where the scene moved, blends
+the result with the previous frame by a factor chosen from the local motion,
+and writes one 32-bit word a pixel (value, ghost flags, clipped flag and
+motion index) over the AXI4 write master. Demosaic, white balance and tone
+mapping are left to the camera pipeline around it. It is a block of its
+own, with its own top and file list (`csw_hdr`, `rtl/hdr.f`), and builds
+and tests without the other two blocks. It shares only the modules of
+`rtl/common` with them.
+
+```
+ s_axil --> csw_hdr_regs --(job context, parameter sets)--> every unit     irq <-- csw_hdr_regs
+               ^ retirement
+ m_axi AR/R --> csw_hdr_fetch --(groups: E exposures + previous)--> csw_hdr_merge
+                (landing ring)                                           |
+                                                                         v  merged value, flags
+                 m_axi AW/W/B <-- csw_hdr_out <--(output words)-- csw_hdr_tnr (line buffers)
+```
+
+One build is shipped: 8 pixels a group, a 256-bit memory bus, frames of up
+to 4,096 x 4,096 pixels, up to 4 exposures and 4 parameter sets. One clock
+(384 MHz target in ASAP7) and one synchronous active-low reset. The block is
+in development: every feature of its specification is built and tested at
+the top level, and `VERSION` reads `0x00000001` (0.1) until its release.
+
+### Features
+
+- 10-, 12-, 14- and 16-bit raw exposures, one to four a job, in 16-bit
+  containers; output and previous frames of 32-bit words, which may be the
+  same frame (an in-place update).
+- Four parameter sets, each with a gain (Q12.8) and four black levels per
+  exposure, a knee, slope and ghost threshold per exposure pair, the
+  saturation level, and the denoise tables (difference shift, a shift per
+  octave of the previous value, a 16-entry blend table). A set is locked
+  while a queued or running job names it.
+- Two jobs can be in the pipeline at once, each group carrying its own
+  parameter set index; the landing ring of 64 burst slots serves every mix
+  of streams in issue order, and issue is paced to the lanes.
+- A 3x3 motion sum over two line buffers of differences and one of the
+  centre row, with the edge repeated at all four borders, and a drain pass
+  for the last row.
+- Ghost, clipped and high-motion counts in each completion record; an
+  8-entry descriptor queue, an 8-entry completion queue, a barrier bit for
+  jobs that read an earlier job's output, a level interrupt, and every
+  error case of the specification (bad descriptor, full queue, locked set,
+  read and write response errors, unmapped register). A job with a read
+  error writes an exact raster-order prefix of its output.
+
+The specification is `doc/hdr_interface.rst`, the unit interfaces are in
+`doc/hdr_microarchitecture.rst` with design notes per unit in `doc/units/`,
+the test plan is `doc/hdr_verification.rst`, the synthesis notes are
+`doc/hdr_synthesis.rst`, and the register header is `include/csw_hdr_regs.h`.
+
+### Measured results
+
+Figures from `make test` on commit `153eb7b`, with 12-bit pixels on
+1,024 x 256 frames and no write backpressure. Throughput is the frame's
+pixels over the cycles from the first read request to the completion
+record. All 69 HDR unit and top-level tests pass on that commit.
+
+| Measurement | Measured | Target | Test |
+|---|---|---|---|
+| E = 2 without denoise, 120-cycle read latency, pixels a cycle | 7.837 | 7.2 | `hdr-measure-e2` |
+| E = 2 without denoise, 253-cycle read latency, pixels a cycle | 7.690 | 7.2 | `hdr-measure-e2` |
+| E = 3 with denoise, 120-cycle read latency, pixels a cycle | 3.183 | 2.9 | `hdr-measure-e3t` |
+| E = 4 with denoise, 253-cycle read latency, pixels a cycle | 2.591 | 2.4 | `hdr-measure-e4t` |
+| Completion after the last read beat, E = 1 to 4 with and without denoise, 120-cycle read and write latency, cycles | 306 for each of the eight | 400 | `hdr-measure-latency` |
+| Noise deviation after 8 denoised frames over that of one merged frame, 1 raw LSB of noise, gain 4.0 | 0.381 | 0.5 | `hdr-scene-noise` |
+
+The static scene spanning 2^20 stays within the quantization of the
+exposures each pixel used plus one LSB of its ideal value
+(`hdr-scene-static`, worst pixel at 0.985 of its allowance), and in the
+moving scene ghost flags appear only where the object moved inside a blend
+range (`hdr-scene-moving`). Every output of these tests is also matched
+word for word against the reference model. The 20 mixed jobs of
+`hdr-mixed` (E from 1 to 4, with and without denoise, a bad descriptor, a
+barrier job) finish in order and exact under random read and write
+backpressure, with one completion record each. The review cases H1 to H5
+of the plan are covered as `doc/design_review.rst` lists.
+
+Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth-hdr` on
+commit `153eb7b`; details and the earlier
+runs in `doc/hdr_synthesis.rst`): worst slack +299.2 ps, 219,426 cells
+and 68 `fakeregfile_128x64` macros (32 for the landing ring, 8 for the
+difference rows and 28 for the centre row). The first runs missed the
+clock in the merge's gain multiply, then in the denoise blend and the
+output unit's row base, then in the fetch's slot free logic; each was fixed
+in the RTL. The block has not been laid out.
+
+Seed sweep (`make regress-hdr SEEDS=8`, outside CI, on commit `153eb7b`):
+all 152 runs of the 19 random, error and reset tests passed over seeds 1
+to 8.
+
+Mutants (`make mutants` on commit `153eb7b`): of the block's 30 rows, 26
+were caught by their tests, M77 and M81 were proved equivalent by
+`mutants/prove.sh`, and M89 and M94 are waived with their reasons in
+`mutants/waivers.txt`.
+
+### Known issues
+
+- Coswig-HDR is not yet closed: its tests are not in `make coverage` and no
+  coverage gate is set for it, `make formal` has no HDR proofs, and it has
+  no layout, gate-level run or equivalence of a synthesized netlist. The
+  denoise unit's netlist gave no answer from the equivalence checker within
+  900 s in two tries, and SAT proofs of the merge's carry-save multipliers
+  against a plain product gave none within 15 minutes; the multipliers rest
+  on `hdr-merge-multiply` (200,000 vectors) and the unit and top-level tests.
+- The completion bound of the specification (`WIDTH / 8 + 272` cycles after
+  the last read beat) is measured for a job alone (`hdr-measure-latency`).
+  A job of E = 1 or 2 without denoise right behind a job of E = 4 with
+  denoise keeps the earlier job's lag as landing backlog, because the fetch
+  paces its issue and not the groups that leave: a run of a testbench copy
+  (not in the suite) gave 463 to 472 cycles against 400 for 1,024-pixel
+  frames.
+- After a job cut by a read error, the next job starts its reads up to
+  `W / 8 + 2` cycles late, because the fetch waits out a drain that the cut
+  job does not have.
+- The noise target of `hdr-scene-noise` is met over the whole frame (0.381
+  against 0.5). By region of the scene it is 0.49 where only the longest
+  exposure is used, 0.46 and 0.37 on the shorter exposures, and 0.58 and
+  0.66 inside the two blend ranges, whose merged noise the dead zone leaves
+  partly unfiltered.
+- The result FIFO of the denoise unit (12 entries) and the context queue of
+  the output unit (7 entries) are not powers of two, so the design read and
+  synthesis warn that their read can pass the end of the storage. The
+  pointers wrap before it.
+- The merge stalls its whole pipeline on one registered enable, which drives
+  about 17,000 register enables; the estimate before placement does not
+  show the delay of that net.
+- The register unit dispatches at most one job every two cycles, as the CCL
+  unit does.
+- The fetch unit takes `rlast` as the end of a burst and does not check the
+  beat count against `arlen`.
+- The top-level testbench infers a full landing ring from read issue stalls;
+  the fetch checker's cover property sees it directly but the simulator
+  does not report cover hits. It checks the retirement edge against the
+  last write response only for records that land in an empty completion
+  queue, a write racing the lock count at its response edge is not tested,
+  and no test reaches the address wrap at 2^40.
+- The unit testbenches compute their expected values from the
+  specification, but each was written by its unit's designer. The reference
+  model and the top-level tests were written by engineers who did not read
+  the RTL.
+
 ## Layout of the repository
 
 | Folder | Contents |
