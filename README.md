@@ -637,10 +637,10 @@ were caught by their tests, M77 and M81 were proved equivalent by
   `W / 8 + 2` cycles late, because the fetch waits out a drain that the cut
   job does not have.
 - The noise target of `hdr-scene-noise` is met over the whole frame (0.381
-  against 0.5). By region of the scene it is 0.49 where only the longest
-  exposure is used, 0.46 and 0.37 on the shorter exposures, and 0.58 and
-  0.66 inside the two blend ranges, whose merged noise the dead zone leaves
-  partly unfiltered.
+  against 0.5), which is how the test measures it. Taken by region from the
+  same run's output, by hand and not by the test, the ratio is 0.49 where
+  only the longest exposure is used, 0.46 and 0.37 on the shorter
+  exposures, and 0.58 and 0.66 inside the two blend ranges.
 - The result FIFO of the denoise unit (12 entries) and the context queue of
   the output unit (7 entries) are not powers of two, so the design read and
   synthesis warn that their read can pass the end of the storage. The
@@ -659,9 +659,9 @@ were caught by their tests, M77 and M81 were proved equivalent by
   queue, a write racing the lock count at its response edge is not tested,
   and no test reaches the address wrap at 2^40.
 - The unit testbenches compute their expected values from the
-  specification, but each was written by its unit's designer. The reference
-  model and the top-level tests were written by engineers who did not read
-  the RTL.
+  specification, but not independently of the design: each was written
+  with its unit. The reference model and the top-level tests were written
+  by engineers who did not read the RTL.
 
 ## Layout of the repository
 
