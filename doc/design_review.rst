@@ -229,9 +229,11 @@ the completion reservation and bad descriptors sound.
        than n / 8 cycles after the slice before, which keeps the landed data
        to about one slice ahead of the lanes.
      - ``hdr-measure-latency`` (E = 1 to 4, with and without denoise, at
-       120-cycle read and write latency, against W / 8 + 272 cycles);
-       ``hdr-fetch-pacing`` (the spacing of slice starts in the fetch unit
-       test)
+       120-cycle read and write latency, against W / 8 + 272 cycles, 306
+       measured for each); ``hdr-fetch-rows`` (the fetch unit's marker
+       within 40 cycles of a job's last read beat while its groups are
+       taken as the denoise unit takes them); the spacing of slice starts,
+       checked in every fetch unit test
    * - H2
      - Job A (E = 1, no denoise, all 8 banks) followed by job B (E = 4 with
        denoise, one bank a stream). B's first exposure landed in bank 0,
@@ -243,8 +245,9 @@ the completion reservation and bad descriptors sound.
        distinct banks, and slots are freed in order.
      - ``hdr-alternate`` (E = 1 without and E = 4 with denoise back to back,
        word for word); ``hdr-random`` and ``hdr-mixed``; ``hdr-fetch-mix``
-       (slot order and bank use for every stream mix and every job boundary
-       between two mixes, checked by the fetch checker)
+       and ``hdr-fetch-switch`` (slot order and bank use for every stream
+       mix and at job boundaries between two mixes, checked by the fetch
+       unit testbench and its checker)
    * - H3
      - Width 16 with denoise. The slice's previous-frame words fit in its
        first burst and the second would have had no bytes. Skipping it left
@@ -256,7 +259,8 @@ the completion reservation and bad descriptors sound.
        on the bursts it reads.
      - ``hdr-widths`` (widths 16, 48, 1,040 and 4,000 with denoise for E = 1
        and 4, with every read checked against the frames);
-       ``hdr-fetch-partial`` (every partial last slice)
+       ``hdr-fetch-widths`` (every partial last slice, and the same widths
+       in the fetch unit alone)
    * - H4
      - E = 2 with a read error on the first beat of row 200. Rows up to about
        198 were already written, yet two sections of the plan said that a
@@ -267,10 +271,12 @@ the completion reservation and bad descriptors sound.
        ending on a group boundary, and retires after its last write
        response. The interface specification gives the group where the
        prefix ends.
-     - ``hdr-read-error`` (failed bursts at random beats) and
-       ``hdr-read-error-edges`` (the first and last beat of a row and of a
-       frame), each prefix checked word for word with nothing written after
-       it; ``hdr-fetch-error`` and ``hdr-tnr-cut`` (unit tests)
+     - ``hdr-read-error``, ``hdr-read-error-long`` and
+       ``hdr-read-error-follow`` (failed bursts at random beats, and clean
+       jobs behind failed ones) and ``hdr-read-error-edges`` (the first and
+       last beat of a row and of a frame), each prefix checked word for word
+       with nothing written after it; ``hdr-fetch-error``,
+       ``hdr-fetch-follow`` and ``hdr-tnr-errors`` (unit tests)
    * - H5
      - The denoise state is the integer output, so it does not move while
        ``|acc - p| < 128 / b``. With about 1 LSB of merged noise, 8 frames
@@ -281,4 +287,4 @@ the completion reservation and bad descriptors sound.
        avoids it: denoised jobs run the longest exposure at a gain of at
        least 4.0.
      - ``hdr-scene-noise`` (1 raw LSB of noise, gain 4.0, 8 frames, printing
-       the measured ratio)
+       the measured ratio, 0.381)
