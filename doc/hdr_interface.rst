@@ -298,7 +298,7 @@ Field              Meaning
 ``TAG``            copied to the completion record
 =================  ==============================================================
 
-A descriptor is checked when it is dispatched. It is bad if any of these
+A descriptor is checked when it is pushed. It is bad if any of these
 holds:
 
 * E is 0 or above ``EXPOSURES``, or ``FORMAT`` is above 3.
