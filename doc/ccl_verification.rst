@@ -243,15 +243,15 @@ is gated on its own tests: at least 90% of the lines and 90% of the branches
 of the files its tests compile (``rtl/common`` and the fetch unit included),
 and every cover point of the CCL testbenches and checkers hit or waived.
 
-In the run of ``.ci/run`` on commit ``dc2a13b`` every CCL test passed under
-Verilator, and the CCL RTL reached 1,437 of its 1,441 lines (99.7%) and 594
-of its 595 branches (99.8%). The misses are the default arm of the walk's
+In the run of ``.ci/run`` on commit ``33f2658`` every CCL test passed under
+Verilator, and the CCL RTL reached 1,431 of its 1,435 lines (99.7%) and 592
+of its 593 branches (99.8%). The misses are the default arm of the walk's
 state case, which no reset or transition reaches, the walk's register that
 holds a row-end request while the label unit is busy, which the label unit
 never is at a row end, and the default arm of the fetch unit's read address
 state case.
 
-Of the 251 cover points counted on commit ``dc2a13b``, 241 were hit. Ten are covergroup
+Of the 253 cover points counted on commit ``33f2658``, 243 were hit. Ten are covergroup
 crosses that cannot occur, six of write bursts that would cross 256 bytes
 and four of a met or exceeded capacity with no kept record. They are waived,
 each with its reason, in ``dv/coverage/cover_waivers.txt``. Two walk cover

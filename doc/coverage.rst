@@ -80,7 +80,7 @@ printed figure names its block and build, for example::
 Results
 -------
 
-The figures below are from ``make coverage`` on commit ``dc2a13b``, in the
+The figures below are from ``make coverage`` on commit ``33f2658``, in the
 run of ``.ci/run``, where 268 of the 269 tests passed.
 ``top-small-measure-spectral`` failed as it does in ``make test`` (it is on
 the known-issues list), so its coverage is not counted, and the target
@@ -89,9 +89,9 @@ passed.
 =================  ================  ==============
 Coswig-HIST        Lines             Branches
 =================  ================  ==============
-large build        3400/3445, 98.7%  860/870, 98.9%
-small build        3392/3442, 98.5%  846/868, 97.5%
-both builds        3402/3446, 98.7%  863/870, 99.2%
+large build        3409/3454, 98.7%  860/870, 98.9%
+small build        3401/3451, 98.6%  846/868, 97.5%
+both builds        3411/3455, 98.7%  863/870, 99.2%
 =================  ================  ==============
 
 Files below 90% in both builds together are ``csw_conflict_tree.v`` (1 of 27
@@ -110,7 +110,7 @@ formal harnesses, 98 tests in all.
 =================  ================  ==============
 Coswig-CCL         Lines             Branches
 =================  ================  ==============
-ccl build          1437/1441, 99.7%  594/595, 99.8%
+ccl build          1431/1435, 99.7%  592/593, 99.8%
 =================  ================  ==============
 
 The figure includes the shared files, which the CCL tests cover in full
@@ -187,7 +187,7 @@ all six in the unit tests of csw_conflict and csw_private. The last miss is
 ``cover_read_clamped`` of the 48-bit harness (``u_wide``) in the simulation
 of the shared bin unit's formal harness.
 
-Over the CCL tests, 241 of the 251 points were hit on commit ``dc2a13b``.
+Over the CCL tests, 243 of the 253 points were hit on commit ``33f2658``.
 Ten are cross bins that cannot occur, and each is waived:
 
 * ``csw_ccl_tb_pkg.burst_cg.records_offset_cross``, six bins, a write burst

@@ -141,9 +141,9 @@ Thirteen are proofs for every state by k-induction, eight are bounded at
 depths of 8 to 25 cycles, and four show by cover traces what the bounded
 depths reach.
 
-Coverage (`make coverage` in the run of `.ci/run` on commit `dc2a13b`,
+Coverage (`make coverage` in the run of `.ci/run` on commit `33f2658`,
 described in `doc/coverage.rst`): 98.7% of the lines and 99.2% of the
-branches of the HIST RTL over both builds (large 98.7% and 98.9%, small 98.5% and 97.5%), with no
+branches of the HIST RTL over both builds (large 98.7% and 98.9%, small 98.6% and 97.5%), with no
 exclusion. Of the 214 cover points (covergroup bins and cover properties),
 210 were hit over both builds, and the four others are cross bins that
 cannot occur, waived with their reasons in `dv/coverage/cover_waivers.txt`.
@@ -446,11 +446,12 @@ at each job marker (depth 42), the walk's own ledger (depth 38), and the
 per-row cycle bound with the label unit's row-end time (review case C3,
 depth 40). Three cover tasks show what the harnesses reach.
 
-Coverage (`make coverage` in the run of `.ci/run` on commit `dc2a13b`,
+Coverage (`make coverage` in the run of `.ci/run` on commit `33f2658`,
 described in `doc/coverage.rst`): the CCL tests reached 99.7% of the lines
-(1,437 of 1,441) and 99.8% of the branches (594 of 595) of the files of
-`rtl/ccl.f`, shared files included, with no exclusion. Of the 251 cover
-points (covergroup bins and cover properties), 241 were hit, and the ten
+(1,431 of 1,435) and 99.8% of the branches (592 of 593) of the files of
+`rtl/ccl.f`, shared files included (the output unit's write retirement
+queue now among them), with no exclusion. Of the 253 cover points
+(covergroup bins and cover properties), 243 were hit, and the ten
 others are cross bins that cannot occur, waived with their reasons in
 `dv/coverage/cover_waivers.txt`.
 
@@ -691,18 +692,15 @@ The test command is `make ci`, which `.ci/run` calls. It runs:
 | `make formal` | SymbiYosys proofs of units of HIST and CCL at small sizes |
 | `make mutants` | the deliberate test bugs of `mutants/table.tsv`, 30 a block, each in a copy of the repository against its test, four at once |
 
-`.ci/run` on a clean clone with an empty `HOME` passed on commit `dc2a13b`
-in 50 minutes on this 8-core machine, which other jobs shared for its first
-half: 268 tests passed and the one HIST known issue failed as listed, both
-blocks passed their coverage gates, all 39 formal tasks passed, and every one
-of the 60 mutant rows was killed, proved equivalent or waived. The run on
-`596330b` before it stopped in coverage, where the union-find harness
-simulation did not build under Verilator; `dc2a13b` fixes that
-testbench. Before the CCL coverage and proofs joined, the run took
-21 minutes on commit `50484eb`, and 52 minutes pinned to two cores
-(`taskset`) on commit `9137673`; the present set has not been timed on two
-cores or on an idle machine. Each coverage build keeps only its binary and
-log, and the build folder stayed under 0.5 GB on `48518f1`.
+`.ci/run` on a clean clone with an empty `HOME` passed on commit `33f2658`
+in 29 minutes on this 8-core machine: 337 tests passed and the one HIST
+known issue failed as listed, both HIST and CCL passed their coverage gates,
+all 39 formal tasks passed, and of the 90 mutant rows 78 were killed, six
+were proved equivalent and six are waived (two a block). Later commits
+change only documents. The run on `dc2a13b` before it took 50 minutes, with
+the mutant rows run one at a time and other jobs sharing the machine for
+its first half. The present set has not been timed on two cores. Each
+coverage build keeps only its binary and log.
 
 Outside CI:
 
