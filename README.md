@@ -455,12 +455,14 @@ queue now among them), with no exclusion. Of the 253 cover points
 others are cross bins that cannot occur, waived with their reasons in
 `dv/coverage/cover_waivers.txt`.
 
-Mutants (`make mutants` on commit `dc2a13b`): of the CCL block's 30 rows,
-25 were caught by their tests, M36, M50 and M60 were proved equivalent by `mutants/prove.sh`, and
-M53 and M55 are waived with their reasons in `mutants/waivers.txt`. Two
-rows whose lines moved into the shared register modules left the table
-(`mutants/removed.tsv`), and M69 and M70 were drawn on the register unit in
-their place.
+Mutants (`make mutants` in the run of `.ci/run` on commit `33f2658`): of
+the CCL block's 30 rows, 25 were caught by their tests, M36, M50 and M60
+were proved equivalent by `mutants/prove.sh`, and M53 and M55 are waived
+with their reasons in `mutants/waivers.txt`. Four rows whose lines moved
+into shared modules left the table (`mutants/removed.tsv`): two into the
+register slave and queues, replaced by M69 and M70 on the register unit,
+and two into the write retirement queue, replaced by M71 and M72 on the
+output unit.
 
 Seed sweep (`make regress-ccl SEEDS=32`, outside CI, on commit `596330b`):
 all 1,152 runs of the 36 random and stress tests passed over seeds 1 to 32.
