@@ -55,12 +55,18 @@ Verification
 ------------
 
 ``csw_axil_slave_checker`` (``dv/checkers``) is bound to every instance. It
-asserts low readies and response valids in reset, at most one write address,
-one write data and one read accepted and not yet answered, a write strobe
-only with both halves held and no response waiting, ``bvalid`` one edge
-after the write and ``rvalid`` two edges after AR, responses held until
-taken, and response codes that follow ``write_mapped`` and
-``read_mapped``.
+asserts the following:
+
+* readies and response valids are low in reset
+* at most one write address and one write data are held and not yet
+  performed, so the next write can wait behind a response but a third
+  cannot be accepted
+* at most one read is accepted and not yet answered
+* a write strobe comes only with both halves held and no response waiting
+* ``bvalid`` rises one edge after the write and only for a performed write,
+  and ``rvalid`` rises two edges after AR
+* responses are held until taken, with codes that follow ``write_mapped``
+  and ``read_mapped``
 
 The unit testbench ``dv/units/regs_common`` (``regs-common-slave``) puts
 four byte-writable words behind the slave and drives it with the register

@@ -33,19 +33,24 @@ module csw_axil_slave_checker #(
   wire b_fire = s_axil_bvalid && s_axil_bready;
   wire r_fire = s_axil_rvalid && s_axil_rready;
 
-  // Requests accepted and not yet answered
-  reg [1:0] aw_open;
-  reg [1:0] w_open;
+  // Write halves accepted and not yet performed
+  reg [1:0] aw_held;
+  reg [1:0] w_held;
+
+  // Writes performed and reads accepted, not yet answered
+  reg [1:0] b_open;
   reg [1:0] ar_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_open <= 2'd0;
-      w_open  <= 2'd0;
+      aw_held <= 2'd0;
+      w_held  <= 2'd0;
+      b_open  <= 2'd0;
       ar_open <= 2'd0;
     end else begin
-      aw_open <= aw_open + aw_fire - b_fire;
-      w_open  <= w_open + w_fire - b_fire;
+      aw_held <= aw_held + aw_fire - write_fire;
+      w_held  <= w_held + w_fire - write_fire;
+      b_open  <= b_open + write_fire - b_fire;
       ar_open <= ar_open + ar_fire - r_fire;
     end
   end
@@ -60,18 +65,24 @@ module csw_axil_slave_checker #(
   else $error("csw_axil_slave: response valid high in reset");
 
   // ONE TRANSFER IN FLIGHT
-  assert_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_open <= 2'd1 && w_open <= 2'd1)
-  else $error("csw_axil_slave: second write address or data accepted before the response");
+  // The next write's address and data may be held while a response waits,
+  // so two writes can be open. A third must wait for the held one to be performed.
+  assert_one_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_held <= 2'd1 && w_held <= 2'd1)
+  else $error("csw_axil_slave: write address or data accepted while another is held");
 
   assert_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) ar_open <= 2'd1)
   else $error("csw_axil_slave: second read accepted before the response");
 
   assert_write_joined :
-  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> aw_open == 2'd1 &&
-      w_open == 2'd1 && !s_axil_bvalid)
-  else $error("csw_axil_slave: write performed without its address and data");
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |-> aw_held == 2'd1 &&
+      w_held == 2'd1 && !s_axil_bvalid)
+  else $error("csw_axil_slave: write performed without both halves or while a response waits");
+
+  assert_b_for_write :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> b_open == 2'd1)
+  else $error("csw_axil_slave: write response without exactly one write performed");
 
   assert_b_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) rst_n && write_fire |=> s_axil_bvalid)

@@ -88,24 +88,26 @@ module csw_hdr_regs_checker #(
       $stable(s_axil_rresp))
   else $error("csw_hdr_regs: read response dropped or changed before rready");
 
-  // Address and data taken since the last write response
-  reg aw_taken;
-  reg w_taken;
-  reg ar_taken;
+  // Write halves taken and not yet answered, and the read address taken
+  // since the last read response. The next write's halves can be taken while
+  // a write response waits, so the write halves are counted.
+  reg [1:0] aw_taken;
+  reg [1:0] w_taken;
+  reg       ar_taken;
+  reg       b_waiting;
+
+  wire      b_offered = s_axil_bvalid && !b_waiting;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      aw_taken <= 1'b0;
-      w_taken  <= 1'b0;
-      ar_taken <= 1'b0;
+      aw_taken  <= 2'd0;
+      w_taken   <= 2'd0;
+      ar_taken  <= 1'b0;
+      b_waiting <= 1'b0;
     end else begin
-      if (s_axil_bvalid && s_axil_bready) begin
-        aw_taken <= s_axil_awvalid && s_axil_awready;
-        w_taken  <= s_axil_wvalid && s_axil_wready;
-      end else begin
-        if (s_axil_awvalid && s_axil_awready) aw_taken <= 1'b1;
-        if (s_axil_wvalid && s_axil_wready) w_taken <= 1'b1;
-      end
+      aw_taken  <= aw_taken + (s_axil_awvalid && s_axil_awready) - b_offered;
+      w_taken   <= w_taken + (s_axil_wvalid && s_axil_wready) - b_offered;
+      b_waiting <= s_axil_bvalid && !s_axil_bready;
       if (s_axil_rvalid && s_axil_rready) ar_taken <= s_axil_arvalid && s_axil_arready;
       else if (s_axil_arvalid && s_axil_arready) ar_taken <= 1'b1;
     end
@@ -113,7 +115,7 @@ module csw_hdr_regs_checker #(
 
   assert_b_after_address_and_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(s_axil_bvalid) |-> $past(aw_taken) && $past(w_taken))
+      b_offered |-> $past(aw_taken) != 2'd0 && $past(w_taken) != 2'd0)
   else $error("csw_hdr_regs: write response before both address and data");
 
   assert_r_after_address :
