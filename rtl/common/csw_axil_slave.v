@@ -1,4 +1,4 @@
-// AXI4-Lite slave channels with one write and one read in flight.
+// AXI4-Lite slave channels with one read in flight and one write held behind a waiting response.
 module csw_axil_slave #(
     parameter ADDR_WIDTH = 12,
     parameter DATA_WIDTH = 32
