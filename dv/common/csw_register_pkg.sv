@@ -148,18 +148,18 @@ package csw_register_pkg;
   // The register unit testbenches drive from the falling edge, with random
   // valid and ready delays and a random order of write address and data, and
   // check that every response is held until it is taken. The testbench's
-  // monitor reads the write in progress from the driver, and gives it the
-  // expected read when the slave accepts the address.
+  // monitor gives the driver the expected read when the slave accepts the
+  // address.
   class csw_register_unit_driver;
     virtual csw_axil_if vif;
     int ready_delay_max = 2;
     int valid_delay_max = 2;
     int write_order = -1;  // address and data order, random when negative
 
-    // Write in progress
-    bit [11:0] write_address;
-    bit [31:0] write_data;
-    bit [3:0] write_strobe;
+    // Write streams
+    int hold_min = 0;  // cycles bready stays low once bvalid is seen
+    int hold_max = 8;
+    int gap_max = 1;  // idle cycles before each address and each data, at random
 
     // Expected read, with the mapped flag in bit 32
     bit [32:0] read_expected;
@@ -188,9 +188,6 @@ package csw_register_pkg;
                output bit [1:0] response);
       int order;
       order = (write_order < 0) ? $urandom_range(0, 2) : write_order;
-      write_address = address;
-      write_data = data;
-      write_strobe = strobe;
       @(negedge vif.clk);
       fork
         begin
@@ -224,6 +221,68 @@ package csw_register_pkg;
       response = vif.bresp;
       @(negedge vif.clk);
       vif.bready = 0;
+    endtask
+
+    // Writes in order, each address and data offered as soon as the last
+    // ones are accepted, whether or not the last response has been taken.
+    // AXI4-Lite lets the slave accept them while a response waits. The
+    // responses come back in order.
+    task write_stream(input bit [11:0] address[$], input bit [31:0] data[$],
+                      input bit [3:0] strobe[$], output bit [1:0] response[$]);
+      int count;
+      int address_count;
+      int data_count;
+      bit [1:0] taken[$];
+      count = address.size();
+      address_count = 0;
+      data_count = 0;
+      @(negedge vif.clk);
+      fork
+        for (int k = 0; k < count; k++) begin
+          repeat ($urandom_range(0, gap_max)) @(negedge vif.clk);
+          vif.awaddr  = address[k];
+          vif.awprot  = 3'($urandom());
+          vif.awvalid = 1;
+          do @(posedge vif.clk); while (!vif.awready);
+          address_count++;
+          @(negedge vif.clk);
+          vif.awvalid = 0;
+          vif.awaddr  = 12'($urandom());
+        end
+        for (int k = 0; k < count; k++) begin
+          repeat ($urandom_range(0, gap_max)) @(negedge vif.clk);
+          vif.wdata  = data[k];
+          vif.wstrb  = strobe[k];
+          vif.wvalid = 1;
+          do @(posedge vif.clk); while (!vif.wready);
+          data_count++;
+          @(negedge vif.clk);
+          vif.wvalid = 0;
+          vif.wdata  = $urandom();
+          vif.wstrb  = 4'($urandom());
+        end
+        for (int k = 0; k < count; k++) begin
+          bit [1:0] held;
+          while (!vif.bvalid) @(negedge vif.clk);
+          if (address_count <= k || data_count <= k) begin
+            csw_log::error($sformatf("write %0d of a stream answered before its address and data",
+                                     k));
+          end
+          held = vif.bresp;
+          repeat ($urandom_range(hold_min, hold_max)) begin
+            @(negedge vif.clk);
+            if (!vif.bvalid || vif.bresp !== held) begin
+              csw_log::error($sformatf("write response dropped or changed before bready at %0t",
+                                       $time));
+            end
+          end
+          vif.bready = 1;
+          taken.push_back(vif.bresp);
+          @(negedge vif.clk);
+          vif.bready = 0;
+        end
+      join
+      response = taken;
     endtask
 
     // The data and response are taken in the cycle of the handshake.
@@ -266,6 +325,121 @@ package csw_register_pkg;
       end
       read_expected_valid = 0;
     endtask
+  endclass
+
+  // WRITE MONITOR
+  // Follows the write channels of the bus, so that a register unit
+  // testbench knows which write its unit performs with any number of writes
+  // accepted. Each cycle the testbench calls perform when the unit's write
+  // strobe is high, then sample. A write may be performed only with both
+  // halves accepted at earlier edges and no response waiting, its bvalid
+  // must rise at the edge that performs it, and each response must carry
+  // the answer that the testbench expected at that edge.
+  class csw_write_monitor;
+    virtual csw_axil_if vif;
+    bit [11:0] addresses[$];
+    bit [35:0] words[$];  // strobe and data
+    bit [1:0] responses[$];  // expected, oldest first
+    bit performed_now = 0;
+    bit response_due = 0;
+
+    // Counts since the last clear
+    int address_count = 0;
+    int data_count = 0;
+    int performed_count = 0;
+    int response_count = 0;
+    int accepted_while_waiting = 0;  // address or data accepted while a response waits
+    int refused_while_waiting = 0;  // cycles with an address or data refused while one waits
+
+    // Counts at the edge that accepted the last read
+    int read_performed_count = 0;
+    int read_response_count = 0;
+    int read_address_count = 0;
+    int read_data_count = 0;
+
+    function new(virtual csw_axil_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void clear();
+      addresses.delete();
+      words.delete();
+      responses.delete();
+      performed_now = 0;
+      response_due = 0;
+    endfunction
+
+    // The oldest write not yet performed
+    function bit peek(output bit [11:0] address, output bit [31:0] data, output bit [3:0] strobe);
+      if (addresses.size() == 0 || words.size() == 0) return 0;
+      address = addresses[0];
+      {strobe, data} = words[0];
+      return 1;
+    endfunction
+
+    // The write that the unit performs at the coming edge
+    function bit perform(output bit [11:0] address, output bit [31:0] data,
+                         output bit [3:0] strobe);
+      if (!peek(address, data, strobe)) begin
+        csw_log::error($sformatf("write performed at %0t without its address and data", $time));
+        return 0;
+      end
+      if (vif.bvalid) begin
+        csw_log::error($sformatf("write to 0x%03x performed at %0t while a response waits",
+                                 address, $time));
+      end
+      void'(addresses.pop_front());
+      void'(words.pop_front());
+      performed_now = 1;
+      performed_count++;
+      return 1;
+    endfunction
+
+    function void expect_response(bit [1:0] response);
+      responses.push_back(response);
+    endfunction
+
+    // Handshakes of the coming edge
+    function void sample();
+      bit waiting;
+      if (response_due && !vif.bvalid) begin
+        csw_log::error($sformatf("no bvalid at %0t after the edge that performed a write", $time));
+      end
+      response_due = performed_now;
+      performed_now = 0;
+
+      waiting = vif.bvalid && !vif.bready;
+      if (vif.awvalid && vif.awready) begin
+        addresses.push_back(vif.awaddr);
+        address_count++;
+      end
+      if (vif.wvalid && vif.wready) begin
+        words.push_back({vif.wstrb, vif.wdata});
+        data_count++;
+      end
+      if (waiting && (vif.awvalid && vif.awready || vif.wvalid && vif.wready))
+        accepted_while_waiting++;
+      if (waiting && (vif.awvalid && !vif.awready || vif.wvalid && !vif.wready))
+        refused_while_waiting++;
+
+      if (vif.bvalid && vif.bready) begin
+        if (responses.size() == 0) begin
+          csw_log::error($sformatf("write response at %0t with no write performed", $time));
+        end else if (vif.bresp !== responses[0]) begin
+          csw_log::error($sformatf("write response %0d at %0t, expected %0d", vif.bresp, $time,
+                                   responses[0]));
+        end
+        if (responses.size() != 0) void'(responses.pop_front());
+        response_count++;
+      end
+
+      if (vif.arvalid && vif.arready) begin
+        read_performed_count = performed_count;
+        read_response_count = response_count;
+        read_address_count = address_count;
+        read_data_count = data_count;
+      end
+    endfunction
   endclass
 
 endpackage

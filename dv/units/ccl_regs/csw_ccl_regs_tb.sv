@@ -17,6 +17,7 @@ module tb #(
   localparam SCENARIO_DONE = 4;
   localparam SCENARIO_RESET = 5;
   localparam SCENARIO_RANDOM = 6;
+  localparam SCENARIO_OVERLAP = 7;
 
   localparam QUEUE_DEPTH = 8;
   localparam DONE_DEPTH = 8;
@@ -347,6 +348,8 @@ module tb #(
   // the order that holds where requests meet.
   // ---------------------------------------------------------------------
 
+  csw_register_unit_driver driver;
+  csw_write_monitor writes;
   bit        read_snapshot_due = 0;
   bit [11:0] read_addr;
   bit        disable_liveness = 0;
@@ -371,6 +374,7 @@ module tb #(
         fail("a ready or valid output is high in reset");
       model_reset();
       read_snapshot_due = 0;
+      writes.clear();
     end else begin
       bit push;
       bit pop;
@@ -397,7 +401,15 @@ module tb #(
       clear = 0;
       set = 0;
       if (dut.write_fire) begin
-        model_write(driver.write_address, driver.write_data, driver.write_strobe, push, pop, clear);
+        bit [11:0] address;
+        bit [31:0] data;
+        bit [ 3:0] strobe;
+        bit [32:0] old;
+        if (writes.perform(address, data, strobe)) begin
+          old = model_read(address);
+          writes.expect_response(old[32] ? OKAY : SLVERR);
+          model_write(address, data, strobe, push, pop, clear);
+        end
       end
       queue_was_full = (model_queue.size() == QUEUE_DEPTH);
       done_before = model_done.size();
@@ -464,14 +476,13 @@ module tb #(
         read_addr = bus.araddr;
         read_snapshot_due = 1;
       end
+      writes.sample();
     end
   end
 
   // ---------------------------------------------------------------------
   // REGISTER ACCESS
   // ---------------------------------------------------------------------
-
-  csw_register_unit_driver driver;
 
   task automatic write_check(input bit [11:0] addr, input bit [31:0] data,
                              input bit [3:0] strobe = 4'hF);
@@ -916,19 +927,20 @@ module tb #(
   always @(negedge clk) begin
     #0.05;
     if (rst_n && dut.write_fire) begin
-      if (driver.write_address[11:2] == ERROR[11:2] && retire_valid && driver.write_strobe[0] &&
-          |(driver.write_data[4:1] & {retire_label_overflow, retire_write_error, retire_read_error,
-                               model_pending.size() != 0 && model_pending[0].config_error}))
+      bit [11:0] address;
+      bit [31:0] data;
+      bit [ 3:0] strobe;
+      void'(writes.peek(address, data, strobe));
+      if (address[11:2] == ERROR[11:2] && retire_valid && strobe[0] &&
+          |(data[4:1] & {retire_label_overflow, retire_write_error, retire_read_error,
+                         model_pending.size() != 0 && model_pending[0].config_error}))
         race_w1c++;
-      if (driver.write_address[11:2] == DONE_POP[11:2] && retire_valid && driver.write_strobe != 0)
-        race_pop++;
-      if (driver.write_address[11:2] == DESC_PUSH[11:2] && job_push &&
-          driver.write_strobe != 0) begin
+      if (address[11:2] == DONE_POP[11:2] && retire_valid && strobe != 0) race_pop++;
+      if (address[11:2] == DESC_PUSH[11:2] && job_push && strobe != 0) begin
         race_push++;
         if (model_queue.size() == QUEUE_DEPTH) race_full_push++;
       end
-      if (bus.arvalid && bus.arready && driver.write_address[11:2] == bus.araddr[11:2])
-        race_read_write++;
+      if (bus.arvalid && bus.arready && address[11:2] == bus.araddr[11:2]) race_read_write++;
     end
   end
 
@@ -1095,9 +1107,6 @@ module tb #(
   // Access in the first cycle after reset: valid is already high at the
   // first edge with rst_n high.
   task automatic first_cycle_access();
-    driver.write_address = IRQ_ENABLE;
-    driver.write_data = 32'h0000_0003;
-    driver.write_strobe = 4'hF;
     bus.awaddr = IRQ_ENABLE;
     bus.awvalid = 1;
     bus.wdata = 32'h0000_0003;
@@ -1169,9 +1178,6 @@ module tb #(
     end
     // Push in the first cycle after reset
     reset_dut(2);
-    driver.write_address = DESC_PUSH;
-    driver.write_data = 32'h1;
-    driver.write_strobe = 4'h1;
     bus.awaddr = DESC_PUSH;
     bus.awvalid = 1;
     bus.wdata = 32'h1;
@@ -1217,9 +1223,158 @@ module tb #(
     read_all();
   endtask
 
+  // Writes in streams, each offered while the last response may still wait.
+  // The monitor checks each response against the answer of its own edge.
+  task automatic stream_check(input bit [11:0] address[$], input bit [31:0] data[$],
+                              input bit [3:0] strobe[$]);
+    bit [1:0] response[$];
+    driver.write_stream(address, data, strobe, response);
+    if (response.size() != address.size())
+      fail($sformatf("%0d responses to a stream of %0d writes", response.size(), address.size()));
+  endtask
+
+  // A stream with reads of the given words running beside it
+  task automatic stream_with_reads(input bit [11:0] address[$], input bit [31:0] data[$],
+                                   input bit [3:0] strobe[$], input bit [11:0] read_words[$]);
+    bit done;
+    done = 0;
+    fork
+      begin
+        stream_check(address, data, strobe);
+        done = 1;
+      end
+      while (!done) read_check(read_words[$urandom_range(0, read_words.size() - 1)]);
+    join
+  endtask
+
+  task automatic desc_stream(input desc_t d, inout bit [11:0] address[$], inout bit [31:0] data[$],
+                             inout bit [3:0] strobe[$]);
+    bit [31:0] words[$];
+    words = '{{8'($urandom), d.tag, 12'($urandom), d.format, 1'($urandom), d.connect8},
+              d.src[31:0], {24'($urandom), d.src[39:32]}, {8'($urandom), d.stride},
+              {d.height, d.width}, d.dst[31:0], {24'd0, d.dst[39:32]}, {d.hi, d.lo},
+              {7'($urandom), d.min_area}, {8'd0, d.capacity}};
+    foreach (words[i]) begin
+      address.push_back(DESC_CTRL + 12'(4 * i));
+      data.push_back(words[i]);
+      strobe.push_back(4'hF);
+    end
+    address.push_back(DESC_PUSH);
+    data.push_back($urandom);
+    strobe.push_back(4'(1 << $urandom_range(0, 3)));
+  endtask
+
+  task automatic scenario_overlap();
+    bit [11:0] rw_regs[] = '{IRQ_ENABLE, DESC_CTRL, DESC_SRC_LO, DESC_SRC_HI, DESC_STRIDE,
+        DESC_ROI, DESC_DST_LO, DESC_DST_HI, DESC_WINDOW, DESC_MIN_AREA, DESC_CAPACITY};
+    bit [11:0] other_regs[] = '{ID, STATUS, ERROR, DESC_PUSH, DONE_HEAD, DONE_POP, DONE_FOUND,
+        12'h01C, 12'h128, 12'h184, 12'hFFC};
+    labels_init_done = 1;
+    disable_liveness = 0;
+    flag_percent = 10;
+
+    // IRQ_ENABLE written twice with the first response held back. A read
+    // accepted in the hold, after the second write's address and data, sees
+    // the first write alone, and a read after the stream sees the second.
+    driver.gap_max = 0;
+    driver.valid_delay_max = 0;
+    for (int hold = 4; hold <= 12; hold++) begin
+      bit [31:0] first;
+      bit [31:0] second;
+      bit [31:0] seen;
+      bit [1:0] response;
+      int addresses_before;
+      int performed_before;
+      int responses_before;
+      first = 32'($urandom_range(0, 3));
+      second = first ^ 32'($urandom_range(1, 3));
+      addresses_before = writes.address_count;
+      performed_before = writes.performed_count;
+      responses_before = writes.response_count;
+      driver.hold_min = hold;
+      driver.hold_max = hold;
+      fork
+        stream_check('{IRQ_ENABLE, IRQ_ENABLE}, '{first, second}, '{4'hF, 4'hF});
+        begin
+          while (writes.address_count < addresses_before + 2 ||
+                 writes.data_count < addresses_before + 2)
+            @(negedge clk);
+          driver.read_expect(IRQ_ENABLE, seen, response);
+        end
+      join
+      if (writes.read_address_count != addresses_before + 2 ||
+          writes.read_data_count != addresses_before + 2 ||
+          writes.read_response_count != responses_before)
+        fail($sformatf("read in a hold of %0d cycles not accepted while both writes waited", hold));
+      if (writes.read_performed_count != performed_before + 1)
+        fail($sformatf("%0d writes performed before the read, expected 1",
+                       writes.read_performed_count - performed_before));
+      if (seen !== first)
+        fail($sformatf("IRQ_ENABLE read 0x%08x in the hold, expected the first write 0x%08x", seen,
+                       first));
+      driver.read_expect(IRQ_ENABLE, seen, response);
+      if (seen !== second)
+        fail($sformatf("IRQ_ENABLE read 0x%08x after the stream, expected 0x%08x", seen, second));
+    end
+
+    // Random streams: descriptors with their push, one word written over
+    // and over, and any mix of words, with reads beside them
+    for (int phase = 0; phase < 4; phase++) begin
+      driver.gap_max = (phase == 0) ? 0 : phase - 1;
+      driver.hold_min = (phase == 3) ? 1 : 0;
+      driver.hold_max = (phase == 0) ? 3 : 8;
+      driver.valid_delay_max = phase % 2;
+      driver.ready_delay_max = phase % 3;
+      repeat (50) begin
+        bit [11:0] address[$];
+        bit [31:0] data[$];
+        bit [3:0] strobe[$];
+        bit [11:0] read_words[$];
+        bit [11:0] word;
+        case ($urandom_range(0, 2))
+          0: desc_stream(random_desc(8'($urandom)), address, data, strobe);
+          1: begin
+            word = rw_regs[$urandom_range(0, rw_regs.size() - 1)];
+            repeat ($urandom_range(2, 5)) begin
+              address.push_back(word);
+              data.push_back($urandom);
+              strobe.push_back(4'($urandom));
+            end
+          end
+          default: begin
+            repeat ($urandom_range(2, 6)) begin
+              if ($urandom_range(0, 2) == 0)
+                word = other_regs[$urandom_range(0, other_regs.size() - 1)];
+              else word = rw_regs[$urandom_range(0, rw_regs.size() - 1)];
+              address.push_back(word);
+              data.push_back($urandom);
+              strobe.push_back(($urandom_range(0, 1) == 0) ? 4'($urandom) : 4'hF);
+            end
+          end
+        endcase
+        read_words = address;
+        read_words.push_back(STATUS);
+        read_words.push_back(ERROR);
+        stream_with_reads(address, data, strobe, read_words);
+        if (model_done.size() > DONE_DEPTH / 2) pop_all();
+      end
+      drain();
+      pop_all();
+      write_check(ERROR, 32'h1F, 4'h1);
+    end
+    read_all();
+
+    $display("writes: %0d performed, %0d accepted while a response waited, %0d cycles refused while one waited",
+             writes.performed_count, writes.accepted_while_waiting, writes.refused_while_waiting);
+    if (writes.accepted_while_waiting == 0) fail("no address or data accepted while a response waited");
+    if (writes.refused_while_waiting == 0)
+      fail("no third write offered while a write waited behind a response");
+  endtask
+
   // MAIN
   initial begin
     driver = new(bus);
+    writes = new(bus);
     driver.idle();
     model_reset();
     dispatch_count = 0;
@@ -1232,6 +1387,7 @@ module tb #(
       SCENARIO_CHECK: scenario_check();
       SCENARIO_DONE: scenario_done();
       SCENARIO_RESET: scenario_reset();
+      SCENARIO_OVERLAP: scenario_overlap();
       default: scenario_random();
     endcase
     wait_cycles(10);

@@ -3,7 +3,7 @@ CCL_REGS_FILES = +incdir+rtl/include $(REGS_COMMON_FILES) $(REGS_COMMON_TB_FILES
   dv/units/ccl_regs/csw_ccl_regs_tb.sv
 CCL_REGS_SHIPPED := -GLANES=16 -GAXI_DATA_WIDTH=256 -GMAX_WIDTH=4096 -GMAX_HEIGHT=4096 -GLABELS=1024
 CCL_REGS_SMALL := -GLANES=4 -GAXI_DATA_WIDTH=64 -GMAX_WIDTH=32 -GMAX_HEIGHT=20 -GLABELS=8
-CCL_REGS_SCENARIOS := access queue dispatch check done reset random
+CCL_REGS_SCENARIOS := access queue dispatch check done reset random overlap
 CCL_REGS_TESTS := $(addprefix ccl-regs-,$(CCL_REGS_SCENARIOS)) ccl-regs-check-small \
   ccl-regs-reset-small
 
@@ -11,7 +11,8 @@ TESTS += $(CCL_REGS_TESTS)
 
 ccl_regs_scenario = $(if $(findstring -access,$(1)),0,$(if $(findstring -queue,$(1)),1,\
   $(if $(findstring -dispatch,$(1)),2,$(if $(findstring -check,$(1)),3,\
-  $(if $(findstring -done,$(1)),4,$(if $(findstring -reset,$(1)),5,6))))))
+  $(if $(findstring -done,$(1)),4,$(if $(findstring -reset,$(1)),5,\
+  $(if $(findstring -random,$(1)),6,7)))))))
 ccl_regs_build = $(if $(findstring -small,$(1)),$(CCL_REGS_SMALL),$(CCL_REGS_SHIPPED))
 ccl_regs_seed = $(if $(findstring -small,$(1)),32,31)
 

@@ -18,6 +18,7 @@ module tb #(
   localparam SCENARIO_DONE = 5;
   localparam SCENARIO_RESET = 6;
   localparam SCENARIO_RANDOM = 7;
+  localparam SCENARIO_OVERLAP = 8;
 
   localparam QUEUE_DEPTH = 8;
   localparam DONE_DEPTH = 8;
@@ -465,11 +466,17 @@ module tb #(
   // ---------------------------------------------------------------------
 
   csw_register_unit_driver driver;
+  csw_write_monitor writes;
   bit        read_snapshot_due = 0;
   bit [11:0] read_addr;
   bit        disable_liveness = 0;
   bit        write_mapped_expected;
   bit        write_seen = 0;
+
+  // Write that the unit performs at the coming edge
+  bit [11:0] fire_address;
+  bit [31:0] fire_data;
+  bit [ 3:0] fire_strobe;
 
   function automatic void check_job_fields(input desc_t d);
     bit bad;
@@ -494,6 +501,7 @@ module tb #(
         fail("a ready or valid output or irq is high in reset");
       model_reset();
       read_snapshot_due = 0;
+      writes.clear();
     end else begin
       bit push;
       bit pop;
@@ -527,9 +535,10 @@ module tb #(
       clear = 0;
       set = 0;
       locked = 0;
-      if (dut.write_fire) begin
-        write_mapped_expected = model_write(driver.write_address, driver.write_data,
-                                            driver.write_strobe, push, pop, clear, locked);
+      if (dut.write_fire && writes.perform(fire_address, fire_data, fire_strobe)) begin
+        write_mapped_expected = model_write(fire_address, fire_data, fire_strobe, push, pop, clear,
+                                            locked);
+        writes.expect_response(write_mapped_expected ? OKAY : SLVERR);
         write_seen = 1;
         if (locked) begin
           set[4] = 1;
@@ -605,6 +614,7 @@ module tb #(
         read_addr = bus.araddr;
         read_snapshot_due = 1;
       end
+      writes.sample();
     end
   end
 
@@ -1162,19 +1172,22 @@ module tb #(
   always @(negedge clk) begin
     #0.05;
     if (rst_n && dut.write_fire) begin
+      bit [11:0] address;
+      bit [31:0] data;
+      bit [ 3:0] strobe;
       bit [11:0] word;
-      word = {driver.write_address[11:2], 2'b00};
-      if (word == ERROR && retire_valid && driver.write_strobe[0] &&
-          |(driver.write_data[3:1] & {retire_write_error, retire_read_error,
-                                     model_pending.size() != 0 && model_pending[0].config_error}))
+      void'(writes.peek(address, data, strobe));
+      word = {address[11:2], 2'b00};
+      if (word == ERROR && retire_valid && strobe[0] &&
+          |(data[3:1] & {retire_write_error, retire_read_error,
+                         model_pending.size() != 0 && model_pending[0].config_error}))
         race_w1c++;
-      if (word == DONE_POP && retire_valid && driver.write_strobe != 0) race_pop++;
-      if (word == DESC_PUSH && job_push && driver.write_strobe != 0) begin
+      if (word == DONE_POP && retire_valid && strobe != 0) race_pop++;
+      if (word == DESC_PUSH && job_push && strobe != 0) begin
         race_push++;
         if (model_queue.size() == QUEUE_DEPTH) race_full_push++;
       end
-      if (bus.arvalid && bus.arready && driver.write_address[11:2] == bus.araddr[11:2])
-        race_read_write++;
+      if (bus.arvalid && bus.arready && address[11:2] == bus.araddr[11:2]) race_read_write++;
       if (word >= SET_BASE && retire_valid && model_pending.size() != 0) begin
         int s;
         s = (word - SET_BASE) / SET_STEP;
@@ -1489,9 +1502,6 @@ module tb #(
   // first edge with rst_n high.
   task automatic first_cycle_access(input bit [11:0] addr, input bit [31:0] data,
                                     input bit [3:0] strobe);
-    driver.write_address = addr;
-    driver.write_data = data;
-    driver.write_strobe = strobe;
     write_seen = 0;
     bus.awaddr = addr;
     bus.awvalid = 1;
@@ -1614,9 +1624,182 @@ module tb #(
     read_all();
   endtask
 
+  // Writes in streams, each offered while the last response may still wait.
+  // The monitor checks each response against the answer of its own edge.
+  task automatic stream_check(input bit [11:0] address[$], input bit [31:0] data[$],
+                              input bit [3:0] strobe[$]);
+    bit [1:0] response[$];
+    driver.write_stream(address, data, strobe, response);
+    if (response.size() != address.size())
+      fail($sformatf("%0d responses to a stream of %0d writes", response.size(), address.size()));
+  endtask
+
+  // A stream with reads of the given words running beside it
+  task automatic stream_with_reads(input bit [11:0] address[$], input bit [31:0] data[$],
+                                   input bit [3:0] strobe[$], input bit [11:0] read_words[$]);
+    bit done;
+    done = 0;
+    fork
+      begin
+        stream_check(address, data, strobe);
+        done = 1;
+      end
+      while (!done) read_check(read_words[$urandom_range(0, read_words.size() - 1)]);
+    join
+  endtask
+
+  // A descriptor and its push, then writes to the set that the push locks
+  task automatic desc_stream(input desc_t d, inout bit [11:0] address[$], inout bit [31:0] data[$],
+                             inout bit [3:0] strobe[$]);
+    bit [31:0] words[$];
+    words = '{ctrl_word(d) | ($urandom & 32'hFF00_C888), {d.height, d.width},
+              {8'($urandom), d.raw_stride}, {8'($urandom), d.out_stride}};
+    for (int i = 0; i < 4; i++) begin
+      words.push_back(d.exp_base[i][31:0]);
+      words.push_back({24'($urandom), d.exp_base[i][39:32]});
+    end
+    words.push_back(d.prev[31:0]);
+    words.push_back({24'($urandom), d.prev[39:32]});
+    words.push_back(d.out[31:0]);
+    words.push_back({24'd0, d.out[39:32]});
+    foreach (words[i]) begin
+      address.push_back(DESC_CTRL + 12'(4 * i));
+      data.push_back(words[i]);
+      strobe.push_back(4'hF);
+    end
+    address.push_back(DESC_PUSH);
+    data.push_back($urandom);
+    strobe.push_back(4'(1 << $urandom_range(0, 3)));
+    if (d.set < PARAM_SETS) begin
+      repeat ($urandom_range(1, 2)) begin
+        address.push_back(random_set_addr(d.set));
+        data.push_back($urandom);
+        strobe.push_back(4'hF);
+      end
+    end
+  endtask
+
+  task automatic scenario_overlap();
+    bit [11:0] rw_regs[$];
+    bit [11:0] other_regs[] = '{ID, STATUS, ERROR, DESC_PUSH, DONE_HEAD, DONE_POP, DONE_GHOST,
+        12'h01C, 12'h140, 12'h184, 12'h45C, 12'hFFC};
+    disable_liveness = 0;
+    flag_percent = 10;
+    rw_regs.push_back(IRQ_ENABLE);
+    for (int a = DESC_CTRL; a <= DESC_OUT_HI; a += 4) rw_regs.push_back(12'(a));
+    for (int set = 0; set < PARAM_SETS; set++) begin
+      rw_regs.push_back(random_set_addr(set));
+      rw_regs.push_back(random_set_addr(set));
+    end
+
+    // IRQ_ENABLE written twice with the first response held back. A read
+    // accepted in the hold, after the second write's address and data, sees
+    // the first write alone, and a read after the stream sees the second.
+    driver.gap_max = 0;
+    driver.valid_delay_max = 0;
+    for (int hold = 4; hold <= 12; hold++) begin
+      bit [31:0] first;
+      bit [31:0] second;
+      bit [31:0] seen;
+      bit [1:0] response;
+      int addresses_before;
+      int performed_before;
+      int responses_before;
+      first = 32'($urandom_range(0, 3));
+      second = first ^ 32'($urandom_range(1, 3));
+      addresses_before = writes.address_count;
+      performed_before = writes.performed_count;
+      responses_before = writes.response_count;
+      driver.hold_min = hold;
+      driver.hold_max = hold;
+      fork
+        stream_check('{IRQ_ENABLE, IRQ_ENABLE}, '{first, second}, '{4'hF, 4'hF});
+        begin
+          while (writes.address_count < addresses_before + 2 ||
+                 writes.data_count < addresses_before + 2)
+            @(negedge clk);
+          driver.read_expect(IRQ_ENABLE, seen, response);
+        end
+      join
+      if (writes.read_address_count != addresses_before + 2 ||
+          writes.read_data_count != addresses_before + 2 ||
+          writes.read_response_count != responses_before)
+        fail($sformatf("read in a hold of %0d cycles not accepted while both writes waited", hold));
+      if (writes.read_performed_count != performed_before + 1)
+        fail($sformatf("%0d writes performed before the read, expected 1",
+                       writes.read_performed_count - performed_before));
+      if (seen !== first)
+        fail($sformatf("IRQ_ENABLE read 0x%08x in the hold, expected the first write 0x%08x", seen,
+                       first));
+      driver.read_expect(IRQ_ENABLE, seen, response);
+      if (seen !== second)
+        fail($sformatf("IRQ_ENABLE read 0x%08x after the stream, expected 0x%08x", seen, second));
+    end
+
+    // Random streams: descriptors with their push and set writes behind it,
+    // one word written over and over, and any mix of words, with reads
+    // beside them
+    for (int phase = 0; phase < 4; phase++) begin
+      driver.gap_max = (phase == 0) ? 0 : phase - 1;
+      driver.hold_min = (phase == 3) ? 1 : 0;
+      driver.hold_max = (phase == 0) ? 3 : 8;
+      driver.valid_delay_max = phase % 2;
+      driver.ready_delay_max = phase % 3;
+      random_ready = (phase >= 2);
+      repeat (40) begin
+        bit [11:0] address[$];
+        bit [31:0] data[$];
+        bit [3:0] strobe[$];
+        bit [11:0] read_words[$];
+        bit [11:0] word;
+        case ($urandom_range(0, 2))
+          0: desc_stream(random_desc(8'($urandom)), address, data, strobe);
+          1: begin
+            word = rw_regs[$urandom_range(0, rw_regs.size() - 1)];
+            repeat ($urandom_range(2, 5)) begin
+              address.push_back(word);
+              data.push_back($urandom);
+              strobe.push_back(4'($urandom));
+            end
+          end
+          default: begin
+            repeat ($urandom_range(2, 6)) begin
+              if ($urandom_range(0, 2) == 0)
+                word = other_regs[$urandom_range(0, other_regs.size() - 1)];
+              else word = rw_regs[$urandom_range(0, rw_regs.size() - 1)];
+              address.push_back(word);
+              data.push_back($urandom);
+              strobe.push_back(($urandom_range(0, 1) == 0) ? 4'($urandom) : 4'hF);
+            end
+          end
+        endcase
+        read_words = address;
+        read_words.push_back(STATUS);
+        read_words.push_back(ERROR);
+        stream_with_reads(address, data, strobe, read_words);
+        if (model_done.size() > DONE_DEPTH / 2) pop_all();
+      end
+      random_ready = 0;
+      set_ready(1);
+      drain();
+      pop_all();
+      write_check(ERROR, 32'h1F, 4'h1);
+    end
+    read_all();
+
+    $display("writes: %0d performed, %0d accepted while a response waited, %0d cycles refused while one waited, %0d refused for a lock",
+             writes.performed_count, writes.accepted_while_waiting, writes.refused_while_waiting,
+             locked_refusals);
+    if (writes.accepted_while_waiting == 0) fail("no address or data accepted while a response waited");
+    if (writes.refused_while_waiting == 0)
+      fail("no third write offered while a write waited behind a response");
+    if (locked_refusals == 0) fail("no set write of a stream refused for its lock");
+  endtask
+
   // MAIN
   initial begin
     driver = new(bus);
+    writes = new(bus);
     driver.idle();
     model_reset();
     dispatch_count = 0;
@@ -1631,6 +1814,7 @@ module tb #(
       SCENARIO_LOCK: scenario_lock();
       SCENARIO_DONE: scenario_done();
       SCENARIO_RESET: scenario_reset();
+      SCENARIO_OVERLAP: scenario_overlap();
       default: scenario_random();
     endcase
     wait_cycles(10);

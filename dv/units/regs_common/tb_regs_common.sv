@@ -7,6 +7,7 @@ module tb #(
 
   localparam SCENARIO_SLAVE = 0;
   localparam SCENARIO_QUEUES = 1;
+  localparam SCENARIO_OVERLAP = 2;
 
   localparam WATCHDOG_CYCLES = 200000;
   localparam REGISTER_WORDS = 4;
@@ -187,6 +188,238 @@ module tb #(
         read_expect(random_address());
       end
     end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // BUS SCOREBOARD
+  // Follows the bus alone. A write takes effect at the edge at which its
+  // bvalid rises, and a read returns the words as they are just after the
+  // edge that accepted AR. The words behind the slave are compared with the
+  // scoreboard every cycle.
+  // ---------------------------------------------------------------------
+
+  bit [31:0] bus_words[REGISTER_WORDS];
+  bit [11:0] accepted_addresses[$];
+  bit [35:0] accepted_words[$];  // strobe and data
+  bit [1:0] responses_due[$];
+  bit bvalid_before = 0;
+  bit bready_before = 0;
+  bit address_taken = 0;
+  bit data_taken = 0;
+  bit [11:0] taken_address;
+  bit [35:0] taken_word;
+  bit read_due = 0;
+  bit [11:0] read_taken_address;
+
+  // Counts on the bus
+  int address_count = 0;
+  int data_count = 0;
+  int effect_count = 0;
+  int response_count = 0;
+  int accepted_while_waiting = 0;
+  int refused_while_waiting = 0;
+
+  // Counts at the edge that accepted the last read
+  int read_address_count = 0;
+  int read_data_count = 0;
+  int read_effect_count = 0;
+  int read_response_count = 0;
+
+  always @(negedge clk) begin
+    #0.1;
+    if (!rst_n) begin
+      foreach (bus_words[i]) bus_words[i] = 0;
+      accepted_addresses.delete();
+      accepted_words.delete();
+      responses_due.delete();
+      bvalid_before = 0;
+      bready_before = 0;
+      address_taken = 0;
+      data_taken = 0;
+      read_due = 0;
+    end else if (SCENARIO != SCENARIO_QUEUES) begin
+      bit waiting;
+
+      // The write of a response offered at the last edge. A write waits
+      // for the last response to be taken, so bvalid is low for a cycle
+      // between two responses.
+      if (bus.bvalid && bvalid_before && bready_before)
+        fail("a response offered at the edge that took the last one");
+      if (bus.bvalid && (!bvalid_before || bready_before)) begin
+        if (accepted_addresses.size() == 0 || accepted_words.size() == 0) begin
+          fail("bvalid rose without a write accepted at an earlier edge");
+        end else begin
+          bit [11:0] address;
+          bit [35:0] word;
+          bit mapped;
+          address = accepted_addresses.pop_front();
+          word = accepted_words.pop_front();
+          mapped = (address[11:2] < REGISTER_WORDS);
+          if (mapped) bus_words[address[3:2]] = merge(bus_words[address[3:2]], word[31:0], word[35:32]);
+          responses_due.push_back(mapped ? RESP_OKAY : RESP_SLVERR);
+          effect_count++;
+        end
+      end
+
+      // Halves accepted at the last edge count from the next edge on
+      if (address_taken) accepted_addresses.push_back(taken_address);
+      if (data_taken) accepted_words.push_back(taken_word);
+      address_taken = 0;
+      data_taken = 0;
+
+      for (int i = 0; i < REGISTER_WORDS; i++) begin
+        if (registers[i] !== bus_words[i]) begin
+          fail($sformatf("word %0d holds 0x%08x, expected 0x%08x", i, registers[i], bus_words[i]));
+        end
+      end
+
+      if (read_due) begin
+        bit mapped;
+        mapped = (read_taken_address[11:2] < REGISTER_WORDS);
+        driver.read_expected = {mapped, mapped ? bus_words[read_taken_address[3:2]] : 32'd0};
+        driver.read_expected_valid = 1;
+        read_due = 0;
+      end
+
+      // Handshakes of the coming edge
+      waiting = bus.bvalid && !bus.bready;
+      if (bus.awvalid && bus.awready) begin
+        address_taken = 1;
+        taken_address = bus.awaddr;
+        address_count++;
+      end
+      if (bus.wvalid && bus.wready) begin
+        data_taken = 1;
+        taken_word = {bus.wstrb, bus.wdata};
+        data_count++;
+      end
+      if (waiting && (address_taken || data_taken)) accepted_while_waiting++;
+      if (waiting && (bus.awvalid && !bus.awready || bus.wvalid && !bus.wready))
+        refused_while_waiting++;
+      if (bus.bvalid && bus.bready) begin
+        if (responses_due.size() == 0) begin
+          fail("write response taken with no write in effect");
+        end else begin
+          bit [1:0] expected;
+          expected = responses_due.pop_front();
+          if (bus.bresp !== expected)
+            fail($sformatf("write response %0d, expected %0d", bus.bresp, expected));
+        end
+        response_count++;
+      end
+      if (bus.arvalid && bus.arready) begin
+        read_due = 1;
+        read_taken_address = bus.araddr;
+        read_address_count = address_count;
+        read_data_count = data_count;
+        read_effect_count = effect_count;
+        read_response_count = response_count;
+      end
+
+      bvalid_before = bus.bvalid;
+      bready_before = bus.bready;
+    end
+  end
+
+  // Writes in streams, so the next write is offered while a response waits
+  task automatic stream_expect(input bit [11:0] address[$], input bit [31:0] data[$],
+                               input bit [3:0] strobe[$]);
+    bit [1:0] response[$];
+    driver.write_stream(address, data, strobe, response);
+    if (response.size() != address.size()) begin
+      fail($sformatf("%0d responses to a stream of %0d writes", response.size(), address.size()));
+    end
+    foreach (response[k]) begin
+      bit mapped;
+      mapped = (address[k][11:2] < REGISTER_WORDS);
+      if (response[k] !== (mapped ? RESP_OKAY : RESP_SLVERR))
+        fail($sformatf("stream write %0d to 0x%03x answered %0d", k, address[k], response[k]));
+    end
+  endtask
+
+  task automatic scenario_overlap();
+    // Two writes to one word with the first response held back. A read
+    // accepted in the hold, after the second write's address and data, sees
+    // the first write alone.
+    driver.gap_max = 0;
+    driver.valid_delay_max = 0;
+    for (int hold = 4; hold <= 12; hold++) begin
+      for (int word = 0; word < REGISTER_WORDS; word++) begin
+        bit [31:0] first;
+        bit [31:0] second;
+        bit [31:0] seen;
+        bit [1:0] response;
+        int addresses_before;
+        int effects_before;
+        int responses_before;
+        bit [11:0] address;
+        address = 12'(word * 4);
+        first = $urandom;
+        second = $urandom;
+        addresses_before = address_count;
+        effects_before = effect_count;
+        responses_before = response_count;
+        driver.hold_min = hold;
+        driver.hold_max = hold;
+        fork
+          stream_expect('{address, address}, '{first, second}, '{4'hF, 4'hF});
+          begin
+            while (address_count < addresses_before + 2 || data_count < addresses_before + 2)
+              @(negedge clk);
+            driver.read_expect(address, seen, response);
+          end
+        join
+        if (read_address_count != addresses_before + 2 || read_data_count != addresses_before + 2 ||
+            read_response_count != responses_before)
+          fail($sformatf("read in the hold of %0d cycles not accepted while both writes waited", hold));
+        if (read_effect_count != effects_before + 1)
+          fail($sformatf("%0d writes in effect at the read, expected 1", read_effect_count - effects_before));
+        if (seen !== first)
+          fail($sformatf("word %0d read 0x%08x in the hold, expected the first write 0x%08x", word, seen, first));
+        driver.read_expect(address, seen, response);
+        if (seen !== second)
+          fail($sformatf("word %0d read 0x%08x after the stream, expected 0x%08x", word, seen, second));
+      end
+    end
+
+    // Random streams with random holds, with reads running beside them
+    for (int phase = 0; phase < 4; phase++) begin
+      driver.gap_max = (phase == 0) ? 0 : phase - 1;
+      driver.hold_min = (phase == 3) ? 1 : 0;
+      driver.hold_max = (phase == 0) ? 3 : 8;
+      driver.valid_delay_max = phase % 2;
+      driver.ready_delay_max = phase % 3;
+      repeat (150) begin
+        bit [11:0] address[$];
+        bit [31:0] data[$];
+        bit [3:0] strobe[$];
+        bit done;
+        repeat ($urandom_range(2, 6)) begin
+          address.push_back(random_address());
+          data.push_back($urandom);
+          strobe.push_back(($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF);
+        end
+        done = 0;
+        fork
+          begin
+            stream_expect(address, data, strobe);
+            done = 1;
+          end
+          while (!done) begin
+            bit [31:0] seen;
+            bit [1:0] response;
+            if ($urandom_range(0, 1)) driver.read_expect(address[$urandom_range(0, address.size() - 1)], seen, response);
+            else driver.read_expect(random_address(), seen, response);
+          end
+        join
+      end
+    end
+
+    $display("writes: %0d in effect, %0d accepted while a response waited, %0d cycles refused while one waited",
+             effect_count, accepted_while_waiting, refused_while_waiting);
+    if (accepted_while_waiting == 0) fail("no address or data accepted while a response waited");
+    if (refused_while_waiting == 0) fail("no third write offered while a write waited behind a response");
+    if (effect_count != response_count) fail("writes in effect and responses taken differ");
   endtask
 
   // ---------------------------------------------------------------------
@@ -383,6 +616,7 @@ module tb #(
     rst_n = 1;
     case (SCENARIO)
       SCENARIO_SLAVE: scenario_slave();
+      SCENARIO_OVERLAP: scenario_overlap();
       default: scenario_queues();
     endcase
     repeat (10) @(negedge clk);
