@@ -1752,6 +1752,7 @@ package csw_hdr_tb_pkg;
     task test_measure_e3t();
       configure_set(0, measure_params());
       measure_rate("e3t-read120-pixels-per-cycle", 3, 1, 120, 2.9);
+      measure_rate("e3t-read253-pixels-per-cycle", 3, 1, 253, 2.9);
       check_quiet(0);
     endtask
 
