@@ -98,11 +98,12 @@ Registers are 32 bits wide at word addresses, and address bits 1:0 and the
 bit is set. Reserved bits read 0 and ignore writes. Reads and
 writes of addresses not listed below complete with SLVERR, read data 0, and
 no effect. Writes to read-only registers are ignored and answer OKAY. The
-slave handles one read and one write at a time. A write's address and data
-may arrive in either order, and its response follows both. A write takes
-effect at the clock edge at which its ``bvalid`` rises. A read returns the
-registers as they are just after the clock edge that completes its AR
-handshake.
+slave performs one read and one write at a time. The next write's address
+and data are accepted while a write response waits, and that write takes
+effect after the response is taken. A write's address and data may arrive
+in either order, and its response follows both. A write takes effect at the
+clock edge at which its ``bvalid`` rises. A read returns the registers as
+they are just after the clock edge that completes its AR handshake.
 
 =========  ==================  ======  =====================================================
 Offset     Name                Access  Fields
@@ -149,7 +150,7 @@ push.
 ``STATUS`` fields:
 
 * ``INIT_DONE`` is set once the bins have been cleared after reset. Jobs are
-  queued before that but not started.
+  queued before that and dispatched in push order once ``INIT_DONE`` is set.
 * ``BUSY`` is set while any job is dispatched and not yet retired.
 * ``DESC_COUNT`` is the number of queued descriptors not yet dispatched, 0 to
   16. ``DESC_FULL`` is set when it is 16.
@@ -356,24 +357,28 @@ pop and retirement in one cycle                        both take effect; a pop a
 read and write of one register                         the read sees the write only if the write's
                                                        ``bvalid`` rose at or before the edge that
                                                        completed the read's AR handshake
+a job's output overlapping the ROI of a later job      order free; software keeps them apart until the
+                                                       writing job has retired
 =====================================================  ==================================================
 
 Reset
 -----
 
 The block has one clock and one reset. ``rst_n`` is synchronous and active
-low, sampled at the rising edge of ``clk``. From the first edge that samples
-it low until it is sampled high again, every ``ready`` and ``valid`` output
-is low and no transfer is accepted. Outputs may still show their old values
-in the cycle before that first edge. Every queued descriptor, job in flight,
-completion record, register and error bit is lost. AXI transactions
-outstanding when reset asserts are abandoned, because the interconnect is
-reset with the block.
+low, sampled at the rising edge of ``clk``. No transfer is accepted at an
+edge that samples it low, and from the first such edge every ``ready`` and
+``valid`` output is low while ``rst_n`` stays low. Outputs may still show
+their old values in the cycle before that first edge. Every queued
+descriptor, job in flight, completion record, register and error bit is
+lost. AXI transactions outstanding when reset asserts are abandoned,
+because the interconnect is reset with the block.
 
-In the first cycle after ``rst_n`` rises the register slave accepts accesses
-and descriptors can be pushed. The block then clears both bin sets and the
-private bins, which takes at most 300 cycles, and sets ``STATUS.INIT_DONE``.
-Jobs start after that.
+The register slave raises ``awready``, ``wready`` and ``arready`` with
+``rst_n``, so an access presented in the cycle in which ``rst_n`` rises is
+accepted at the first edge that samples it high, and descriptors can be
+pushed from then on. The block then clears both bin sets and the private
+bins, which takes at most 300 cycles, and sets ``STATUS.INIT_DONE``. Jobs
+start after that.
 
 Performance
 -----------
