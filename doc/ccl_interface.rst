@@ -101,11 +101,13 @@ Registers are 32 bits wide at word addresses. Address bits 1:0 and the
 bit is set. Reserved bits read 0 and ignore writes. Reads and writes of
 addresses not listed below complete with SLVERR, read data 0 and no effect.
 Writes to read-only registers are ignored and answer OKAY, and write-only
-registers read 0 with OKAY. The slave handles one read and one write at a
-time. A write's address and data may arrive in either order, and its response
-follows both. A write takes effect at the clock edge at which its ``bvalid``
-rises. A read returns the registers as they are just after the clock edge
-that completes its AR handshake.
+registers read 0 with OKAY. The slave performs one read and one write at a
+time. The next write's address and data are accepted while a write response
+waits, and that write takes effect after the response is taken. A write's
+address and data may arrive in either order, and its response follows both.
+A write takes effect at the clock edge at which its ``bvalid`` rises. A read
+returns the registers as they are just after the clock edge that completes
+its AR handshake.
 
 =========  ==================  ======  =====================================================
 Offset     Name                Access  Fields
@@ -333,8 +335,8 @@ A job ends in one of three ways.
   then stops, and its record carries ``READ_ERROR``. Blobs ending on the
   last row are never emitted after a read error, and when the same job would
   also overflow, only the blobs before the earlier of the two points are
-  emitted and both flags are set if the overflowing step needs only received
-  runs.
+  emitted and both flags are set if the run that the overflowing step takes
+  is received.
 
 The label pool is full again before the next job's first step in every case.
 
@@ -401,6 +403,8 @@ a label freed and allocated at neighbouring steps      the allocation waits for 
                                                        overflows, and the new blob's record is exact
 two runs of one class in one row (a U)                 both are added to the same record exactly once
 the reads of the next job and the walk of this one     independent; the walk takes one job at a time
+a job's records overlapping its ROI or a later job's   order free; software keeps them apart until the
+                                                       writing job has retired
 =====================================================  ==================================================
 
 Reset
