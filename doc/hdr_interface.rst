@@ -152,11 +152,13 @@ Registers are 32 bits wide at word addresses. Address bits 1:0 and the
 bit is set. Reserved bits read 0 and ignore writes. Reads and writes of
 addresses not listed below complete with SLVERR, read data 0 and no effect.
 Writes to read-only registers are ignored and answer OKAY, and write-only
-registers read 0 with OKAY. The slave handles one read and one write at a
-time. A write's address and data may arrive in either order, and its response
-follows both. A write takes effect at the clock edge at which its ``bvalid``
-rises. A read returns the registers as they are just after the clock edge
-that completes its AR handshake.
+registers read 0 with OKAY. The slave performs one read and one write at a
+time. The next write's address and data are accepted while a write response
+waits, and that write takes effect after the response is taken. A write's
+address and data may arrive in either order, and its response follows both.
+A write takes effect at the clock edge at which its ``bvalid`` rises. A read
+returns the registers as they are just after the clock edge that completes
+its AR handshake.
 
 =====================  ====================  ======  ==============================================
 Offset                 Name                  Access  Fields
@@ -388,6 +390,8 @@ Ordering
 
 * Jobs are dispatched, read, written and retired in push order, and each
   has exactly one completion record, in the same order.
+* Each dispatched job holds one of 8 completion entries from dispatch until
+  its record is popped, and dispatch waits while none is free.
 * Within a job, output row r is written only after every read of row r of
   the previous frame has returned, so ``OUT`` may equal ``PREV``.
 * Across jobs, the reads of a job may start before an earlier job has
@@ -453,8 +457,9 @@ Measured from the first read request to the completion record, with
 
 * E = 2 without temporal denoise: at least 7.2 pixels a cycle at 120 and at
   253 cycles of read latency.
-* E = 3 with temporal denoise: at least 2.9 pixels a cycle. E = 4 with
-  temporal denoise at 253 cycles: at least 2.4.
+* E = 3 with temporal denoise: at least 2.9 pixels a cycle at 120 and at
+  253 cycles of read latency. E = 4 with temporal denoise at 253 cycles: at
+  least 2.4.
 * A job completes within ``WIDTH / 8 + 272`` cycles of its last read beat
   (400 at 1,024 pixels) at 120 cycles of read and write latency, for every
   E, with and without temporal denoise. The bound is for a job that runs

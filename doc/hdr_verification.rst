@@ -122,7 +122,7 @@ Test                           Contents
 ``hdr-scene-moving``           ghost flags where the object moved inside a blend range and
                                never in static areas
 ``hdr-measure-e2``             E = 2 without denoise at 120 and 253 cycles of read latency
-``hdr-measure-e3t``            E = 3 with denoise at 120 cycles
+``hdr-measure-e3t``            E = 3 with denoise at 120 and 253 cycles of read latency
 ``hdr-measure-e4t``            E = 4 with denoise at 253 cycles
 ``hdr-measure-latency``        completion after the last read beat, every E, with and
                                without denoise, 120 cycles of read and write latency

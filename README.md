@@ -580,13 +580,15 @@ the test plan is `doc/hdr_verification.rst`, the synthesis notes are
 Figures from `make test` on commit `153eb7b`, with 12-bit pixels on
 1,024 x 256 frames and no write backpressure. Throughput is the frame's
 pixels over the cycles from the first read request to the completion
-record. All 69 HDR unit and top-level tests pass on that commit.
+record. All 69 HDR unit and top-level tests pass on that commit. The two
+E = 3 rows are from `make test-hdr-measure-e3t` on commit `COMMIT`.
 
 | Measurement | Measured | Target | Test |
 |---|---|---|---|
 | E = 2 without denoise, 120-cycle read latency, pixels a cycle | 7.837 | 7.2 | `hdr-measure-e2` |
 | E = 2 without denoise, 253-cycle read latency, pixels a cycle | 7.690 | 7.2 | `hdr-measure-e2` |
 | E = 3 with denoise, 120-cycle read latency, pixels a cycle | 3.183 | 2.9 | `hdr-measure-e3t` |
+| E = 3 with denoise, 253-cycle read latency, pixels a cycle | 3.106 | 2.9 | `hdr-measure-e3t` |
 | E = 4 with denoise, 253-cycle read latency, pixels a cycle | 2.591 | 2.4 | `hdr-measure-e4t` |
 | Completion after the last read beat, E = 1 to 4 with and without denoise, 120-cycle read and write latency, cycles | 306 for each of the eight | 400 | `hdr-measure-latency` |
 | Noise deviation after 8 denoised frames over that of one merged frame, 1 raw LSB of noise, gain 4.0 | 0.381 | 0.5 | `hdr-scene-noise` |
