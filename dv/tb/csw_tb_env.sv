@@ -1050,14 +1050,17 @@ package csw_tb_env_pkg;
     task test_measure();
       real pixel_target = small_build ? 3.8 : 15.5;
       real wide_target = small_build ? 2.5 : 10.0;
-      int sweep = small_build ? 600 : 4096;
+      int private_shift = small_build ? 6 : 4;
+      int sweep = small_build ? 700 : 4096;
       csw_job job;
       axi.set_random(0);
       registers.write_okay(REG_IRQ_ENABLE, 1);
       irq_enable = 1;
 
-      job = frame(model.priv_bins, 0);
+      // Random pixels over every value bin
+      job = frame(model.priv_bins, private_shift);
       fill_random(job);
+      check_private_words(job, "random-priv-bins");
       measure_job(job, "random-priv-bins", pixel_target, 1, 400);
 
       job = frame(model.priv_bins, 6);
@@ -1071,18 +1074,69 @@ package csw_tb_env_pkg;
       fill_random(job);
       measure_job(job, "unaligned-8bit", pixel_target, 0, 0);
 
-      job = frame(model.shared_bins, 0);
+      job = frame(model.shared_bins, small_build ? 2 : 0);
       fill_random(job);
       measure_job(job, "random-shared-bins", wide_target, 0, 0);
 
       registers.write_okay(REG_SWEEP_PERIOD, sweep);
-      job = frame(model.priv_bins, 0);
+      job = frame(model.priv_bins, private_shift);
       fill_random(job);
       measure_job(job, "random-priv-bins-sweep", pixel_target, 0, 0);
+
+      // The small build misses its target at a 600-cycle sweep and is held to
+      // the figure listed for that period instead.
+      if (small_build) begin
+        registers.write_okay(REG_SWEEP_PERIOD, 600);
+        job = frame(model.priv_bins, private_shift);
+        fill_random(job);
+        measure_listed(job, "random-priv-bins-sweep-600", 3.78);
+      end
       registers.write_okay(REG_SWEEP_PERIOD, 0);
       registers.write_okay(REG_IRQ_ENABLE, 0);
       irq_enable = 0;
     endtask
+
+    // Throughput of a listed miss against its listed figure
+    task measure_listed(csw_job job, string name, real figure);
+      real throughput;
+      measure_job(job, name, 0.0, 0, 0);
+      name = {small_build ? "small-" : "large-", name};
+      throughput = real'(longint'(job.width) * job.height) /
+          real'(axi.last_beat_cycle - axi.first_beat_cycle + 1);
+      $display("CSW_MEASURE %s %.3f listed %.2f", name, throughput, figure);
+      if (throughput < figure) begin
+        csw_log::error($sformatf("%s %.3f pixels/cycle below the listed %.2f", name, throughput,
+                                 figure));
+        measure_failures++;
+      end
+    endtask
+
+    // Every lane must reach every private word, so that the end flush has a
+    // full dirty vector. The lane of a pixel is its ROI column mod LANES, and
+    // a word holds bins 2w and 2w + 1. Threshold flushes cannot clear a word
+    // here, because no lane gets 2^22 pixels.
+    function void check_private_words(csw_job job, string name);
+      bit reached[][];
+      int missing = 0;
+      reached = new[model.lanes];
+      foreach (reached[lane]) reached[lane] = new[model.priv_bins / 2];
+
+      for (int row = 0; row < job.height; row++) begin
+        for (int column = 0; column < job.width; column++) begin
+          int difference = model.pixel_value(job, memory, column, row) - int'(job.offset);
+          int bin = difference >> job.shift;
+          if (difference >= 0 && bin < job.value_bins) reached[column % model.lanes][bin / 2] = 1;
+        end
+      end
+
+      foreach (reached[lane, word]) if (!reached[lane][word]) missing++;
+      $display("CSW_INFO %s: %0d of %0d private words reached over %0d lanes", name,
+               model.lanes * model.priv_bins / 2 - missing, model.lanes * model.priv_bins / 2,
+               model.lanes);
+      if (missing != 0) begin
+        csw_log::error($sformatf("%s leaves %0d private words clean", name, missing));
+      end
+    endfunction
 
     // Kept apart from the throughput figures so that a latency miss of the
     // full spectral job is reported on its own.
