@@ -418,6 +418,10 @@ and not 400.
 A private sweep runs every ``SWEEP_PERIOD`` cycles when that register is not
 0. A pass flushes each dirty private word of every lane and takes one op
 slot per dirty word, whether or not pixels are waiting, so it stalls pixel
-intake for up to ``PRIV_BINS / 2`` cycles.
-The targets above hold with the sweep off and with a period of 4,096 cycles
-(large build) or 600 cycles (small build).
+intake for up to ``PRIV_BINS / 2`` cycles. The targets above hold with the
+sweep off and with a period of at least 4,096 cycles (large build) or 700
+cycles (small build).
+
+The next job's reads are issued before the last beat of the job ahead. After
+a private job, the next job's pixels wait for that job's end flush, up to
+``PRIV_BINS / 2`` cycles.
