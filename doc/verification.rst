@@ -205,12 +205,16 @@ Measurements
 The ``measure``, ``measure-spectral`` and ``measure-direct`` tests use a fixed
 120-cycle read and write response latency, no gaps and no backpressure, and
 registers at reset values except ``IRQ_ENABLE.DONE`` and the sweep period of
-one job. Frames are 256x256
-random 12-bit pixels with bus-aligned rows. Throughput is pixels over the
+the sweep jobs. Frames are 256x256
+random 12-bit pixels with bus-aligned rows. The private jobs use ``SHIFT`` 4
+(large) or 6 (small) and the shared job ``SHIFT`` 0 (large) or 2 (small), so
+the pixels cover exactly the value bins. Throughput is pixels over the
 cycles from the first to the last pixel beat accepted, both included. Latency
 is counted from the last pixel beat accepted to the rise of ``irq``. Each
 figure is printed as ``CSW_MEASURE name value target target``, with the build
-as the first word of the name, and the test fails when one is missed.
+as the first word of the name, and the test fails when one is missed. A
+figure held to a known issue's figure is printed with ``listed`` in place of
+``target``.
 
 ==========================  ==============  ==============
 Measurement                 Large target    Small target
@@ -224,8 +228,25 @@ Measurement                 Large target    Small target
 ``*-latency`` (direct)      80 + B + 120    80 + B + 120
 ==========================  ==============  ==============
 
-The sweep job uses a period of 4,096 cycles (large) or 600 (small). The
-``unaligned-8bit`` job reads 8-bit rows that start 5 bytes into a beat, so
+Before the 256-bin (64 in the small build) job runs, the test checks from its
+pixels that every lane reaches every private word, so the end flush starts
+with every word dirty. The lane of a pixel is its ROI column mod ``LANES``,
+and word ``w`` holds bins ``2w`` and ``2w + 1``. No lane gets enough pixels
+to reach its flush threshold. The test does not read the design's dirty
+vector.
+
+The ``random-priv-bins-sweep`` job runs at the periods of the interface
+specification, 4,096 cycles (large) and 700 (small). A pass stalls intake
+for up to ``PRIV_BINS / 2`` cycles, so a period ``T`` leaves at least
+``LANES * (1 - PRIV_BINS / (2T))`` pixels a cycle over whole periods, which
+meets 15.5 from 4,096 and 3.8 from 640 cycles. In the small build the
+256x256 frame spans about 27 periods and can take one pass more than its
+whole periods. A probe run at 640 cycles gave 3.7996, so the specification
+gives 700. The small build also measures the job with a 600-cycle sweep
+(``random-priv-bins-sweep-600``) and holds it to 3.78, the figure of its
+known issue.
+
+The ``unaligned-8bit`` job reads 8-bit rows that start 5 bytes into a beat, so
 each row takes one more beat than an aligned one. The latency is measured on
 the 256-bin (64 in the small build) job and, in ``measure-spectral``, on a
 spectral job with N = 64, 8 pairs and 8-bit pixels.

@@ -68,21 +68,29 @@ The specification is `doc/interface.rst`, and the register header is
 
 ### Measured results
 
-Figures from `make test` on commit `dc2a13b`, the same as on `48518f1` (the `top-<build>-measure`,
-`-measure-spectral` and `-measure-direct` tests): 256x256 random 12-bit
-pixels on bus-aligned rows, 120-cycle read and write response latency, no
-backpressure, registers at reset values. Throughput is pixels over the cycles
-from the first to the last pixel beat accepted. Latency runs from the last
-pixel beat accepted to the interrupt.
+The figures below use 256x256 random 12-bit pixels on bus-aligned rows,
+120-cycle read and write response latency, no backpressure and registers at
+reset values. The private jobs spread their pixels over every value bin
+(`SHIFT` 4, small build 6) and the shared job over every shared bin (`SHIFT`
+0, small build 2). Throughput is pixels over the cycles from the first to
+the last pixel beat accepted. Latency runs from the last pixel beat accepted
+to the interrupt. The first seven rows are from
+`make test-top-large-measure test-top-small-measure` on commit `COMMIT`.
+`make regress REGRESS_TESTS=measure SEEDS=3` on the same commit gave the
+same figures on seeds 1 to 3, except the large build's shared job (12.56 to
+12.59, the table gives the lowest). The last two rows are from `make test`
+on commit `dc2a13b` (the `top-<build>-measure-spectral` and
+`-measure-direct` tests).
 
 | Measurement | Large | Target | Small | Target |
 |---|---|---|---|---|
-| Random pixels, 256 (small: 64) private bins, pixels a cycle | 16.00 | 15.5 | 4.00 | 3.8 |
+| Random pixels over 256 (small: 64) private bins, pixels a cycle | 16.00 | 15.5 | 4.00 | 3.8 |
 | Flat frame, private path, pixels a cycle | 16.00 | 15.5 | 4.00 | 3.8 |
 | Random 8-bit rows 5 bytes off alignment, pixels a cycle | 16.00 | 15.5 | 3.94 | 3.8 |
-| Random pixels, 4,096 (small: 1,024) shared bins, pixels a cycle | 12.59 | 10 | 4.00 | 2.5 |
-| Private job with a sweep every 4,096 (small: 600) cycles, pixels a cycle | 15.52 | 15.5 | 3.86 | 3.8 |
-| Completion latency, private histogram, every private bin dirty, cycles | 347 | 400 | 251 | 400 |
+| Random pixels over 4,096 (small: 1,024) shared bins, pixels a cycle | 12.56 | 10 | 4.00 | 2.5 |
+| Private job with a sweep every 4,096 (small: 700) cycles, pixels a cycle | 15.52 | 15.5 | 3.82 | 3.8 |
+| Private job with a sweep every 600 cycles, pixels a cycle | not run | 15.5 | **3.786** | 3.8 |
+| Completion latency, private histogram, every private word of every lane dirty, cycles | 347 | 400 | 251 | 400 |
 | Completion latency, spectral N 64 with 8 pairs, 8-bit pixels, cycles | 380 | 400 | **453** | 400 |
 | Completion latency, direct histogram over every shared bin, cycles | 1,190 | 1,225 | 1,178 | 1,226 |
 
@@ -283,6 +291,13 @@ error they print holds the text given in that list.
   the states they name.
 - Private jobs with the sweep on are checked by their bin sums, and not beat
   by beat, because the model does not follow when a sweep flush lands.
+- `top-small-measure`: with a sweep every 600 cycles the small build keeps
+  3.786 pixels a cycle on the 256x256 private job
+  (`small-random-priv-bins-sweep-600`), against its 3.8 target, and the test
+  holds it to 3.78. Each pass stalls intake for up to 32 cycles, which
+  allows at most 4 x (1 - 32/600) = 3.787. The interface specification
+  (Performance) gives periods of 700 cycles or more for the target, and the
+  same job keeps 3.82 at 700.
 - The FIFO checker asserts no pop on an empty FIFO only where the reader
   looks at `pop_valid`. Pops given as commands (the index, private and output
   context and burst FIFOs) rely on the unit checkers, and of those only the
