@@ -1,8 +1,9 @@
 csw_axil_slave design notes
 ===========================
 
-csw_axil_slave is the AXI4-Lite channel logic that both register units
-share (csw_regs in Coswig-HIST and csw_ccl_regs in Coswig-CCL). It holds the
+csw_axil_slave is the AXI4-Lite channel logic that the three register units
+share (csw_regs in Coswig-HIST, csw_ccl_regs in Coswig-CCL and csw_hdr_regs
+in Coswig-HDR). It holds the
 address and data of one write and one read and hands them to the unit as a
 one-cycle write strobe and a read address. The unit decodes both and
 returns whether the address is mapped and, for a read, the word. The
@@ -73,6 +74,14 @@ four byte-writable words behind the slave and drives it with the register
 unit driver of ``dv/common/csw_register_pkg.sv``: every strobe pattern on
 every word, random reads and writes to mapped and unmapped byte addresses,
 a write and a read in flight together, and back-to-back requests with no
-delays in each AW and W order. Both register unit testbenches test the
-slave again inside their units, including reset in mid transfer and an
-access in the first cycle after reset.
+delays in each AW and W order. ``regs-common-overlap`` offers each write
+as soon as the one before is accepted, with ``bready`` held low for 4 to 12
+cycles, and checks the four words against the bus alone: a write takes
+effect when its ``bvalid`` rises, and a read accepted while the next write
+is held returns the earlier value. The three register unit testbenches test
+the slave again inside their units, including reset in mid transfer, an
+access in the first cycle after reset and the same overlapped writes.
+
+No test offers a read address while a read response waits, because the
+register drivers start a read only after the last one has returned. The
+rule that such a read waits is held by the checker alone.

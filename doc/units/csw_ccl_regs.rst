@@ -195,6 +195,9 @@ Test                       Content
 ``ccl-regs-random``        400 random register operations under random readies
 ``ccl-regs-check-small``   the check test with ``MAX_WIDTH`` 32 and ``MAX_HEIGHT`` 20
 ``ccl-regs-reset-small``   the reset test with ``LABELS`` 8
+``ccl-regs-overlap``       writes offered while the last write response waits, with
+                           ``bready`` held low, reads alongside, and a register written
+                           twice with a read between the two effects
 =========================  ==============================================================
 
 The driver of the slave, with its checks that ``bvalid`` and ``rvalid``

@@ -212,6 +212,10 @@ Test                       Content
 ``hdr-regs-check-small``   the check test with ``MAX_WIDTH`` 64, ``MAX_HEIGHT`` 20,
                            ``EXPOSURES`` 2 and ``PARAM_SETS`` 2
 ``hdr-regs-lock-small``    the lock test with the same parameters
+``hdr-regs-overlap``       writes offered while the last write response waits, with
+                           ``bready`` held low, reads alongside, a register written
+                           twice with a read between the two effects, and set writes
+                           right behind a push that locks the set
 =========================  ==============================================================
 
 The races that the done and lock tests sweep are counted, and a test fails

@@ -192,6 +192,9 @@ Test (large, small)      Content
                          a write and a read, write and read in the first cycle after
                          reset
 ``regs-random-*``        400 random register operations under random readies
+``regs-overlap-*``       writes offered while the last write response waits, with
+                         ``bready`` held low, reads alongside, and a register written
+                         twice with a read between the two effects
 =======================  ==============================================================
 
 The driver of the slave, with its checks that ``bvalid`` and ``rvalid``
