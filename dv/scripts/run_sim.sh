@@ -15,7 +15,7 @@ if [ $status -eq 0 ] && grep -q '^CSW_TEST_RESULT PASS' "$log" && ! grep -q '^CS
   echo "PASS $name" | tee "$log_dir/$name.result"
   exit 0
 fi
-echo "FAIL $name" >"$log_dir/$name.result"
+printf 'FAIL %s\nexit status %s\n' "$name" "$status" >"$log_dir/$name.result"
 echo "FAIL $name (exit $status, log $log)"
 grep -m 20 -i -E 'error|fail|mismatch|assert|timeout' "$log" | sed 's/^/    /'
 exit 1
