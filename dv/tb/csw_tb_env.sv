@@ -3,7 +3,9 @@ package csw_tb_env_pkg;
   import csw_register_pkg::*;
   import csw_tb_pkg::*;
 
-  localparam int COMPLETION_BASE = 80;  // direct jobs, cycles beyond beats and write latency
+  // Completion of a direct job, see completion_bound
+  localparam int COMPLETION_FIXED = 40;
+  localparam int HELD_AFTER_FETCH = 18;  // index 5, private 8, conflict 5
 
   class csw_env;
     bit small_build;
@@ -1019,7 +1021,10 @@ package csw_tb_env_pkg;
     endtask
 
     // MEASUREMENTS
-    task measure_job(csw_job job, string name, real target, bit latency_too, int latency_target);
+    // With latency_listed set, a latency above the target that stays within it gets a message
+    // of its own, so that a listed miss never hides a lost interrupt or a larger latency.
+    task measure_job(csw_job job, string name, real target, bit latency_too, int latency_target,
+                     int latency_listed = 0);
       csw_job jobs[$];
       real throughput;
       longint latency;
@@ -1036,16 +1041,88 @@ package csw_tb_env_pkg;
           measure_failures++;
         end
       end
-      if (latency_too) begin
-        latency = axi.irq_rise_cycle - axi.last_beat_cycle;
-        $display("CSW_MEASURE %s-latency %0d target %0d", name, latency, latency_target);
-        if (axi.irq_rise_cycle < 0 || latency > latency_target) begin
-          csw_log::error($sformatf("%s completion latency %0d above %0d", name, latency,
-                                   latency_target));
-          measure_failures++;
-        end
+      if (!latency_too) return;
+      if (axi.irq_rise_cycle < 0 || axi.last_beat_cycle < 0) begin
+        $display("CSW_MEASURE %s-latency none target %0d", name, latency_target);
+        csw_log::error($sformatf("%s raised no interrupt after its last pixel beat", name));
+        measure_failures++;
+        return;
+      end
+      latency = axi.irq_rise_cycle - axi.last_beat_cycle;
+      $display("CSW_MEASURE %s-latency %0d target %0d", name, latency, latency_target);
+      if (latency <= latency_target) return;
+      measure_failures++;
+      if (latency <= latency_listed) begin
+        csw_log::error($sformatf("%s completion latency above %0d but within %0d: %0d cycles", name,
+                                 latency_target, latency_listed, latency));
+      end else if (latency_listed > 0) begin
+        csw_log::error($sformatf("%s completion latency %0d beyond the listed %0d", name, latency,
+                                 latency_listed));
+      end else begin
+        csw_log::error($sformatf("%s completion latency %0d above %0d", name, latency,
+                                 latency_target));
       end
     endtask
+
+    // Lane beats that can sit between the fetch output register and the admission stage of the
+    // conflict unit when the last pixel beat is accepted. Fetch holds its output group and at
+    // most three more groups of 8-bit pixels (two of wider ones), each issued once per pair.
+    function int held_beats(csw_job job);
+      int pairs = job.mode ? job.pairs_m1 + 1 : 1;
+      int groups = (job.format == 0) ? 4 : 3;
+      return pairs * groups + HELD_AFTER_FETCH;
+    endfunction
+
+    // Each held beat can take LANES admission cycles when its lanes hit distinct bins of one bank
+    function int completion_bound(csw_job job);
+      return COMPLETION_FIXED + model.output_beats(job) + axi.write_latency_max +
+          model.lanes * held_beats(job);
+    endfunction
+
+    function void write_pixel(csw_job job, int row, int column, int value);
+      longint unsigned address = model.row_address(job, row) + column * job.pixel_bytes();
+      memory.write_byte(address, value[7:0]);
+      if (job.pixel_bytes() == 2) memory.write_byte(address + 1, value[15:8]);
+    endfunction
+
+    // Every group's lanes on distinct bins of bank 0
+    function void fill_one_bank(csw_job job);
+      fill_random(job);
+      for (int row = 0; row < job.height; row++) begin
+        for (int column = 0; column < job.width; column++) begin
+          write_pixel(job, row, column, model.banks * ((column + row) % model.lanes));
+        end
+      end
+    endfunction
+
+    // Group g of the 256-pixel-wide frame on distinct bins of bank 5g mod 16
+    function void fill_bank_walk(csw_job job);
+      fill_random(job);
+      for (int row = 0; row < job.height; row++) begin
+        for (int column = 0; column < job.width; column++) begin
+          int group = (256 * row + column) / 16;
+          write_pixel(job, row, column, ((5 * group) % 512 + 16 * (column % 16)) % 512);
+        end
+      end
+    endfunction
+
+    // N 64, 8 pairs, 8-bit pixels on bus-aligned rows
+    function csw_job spectral_n64(int k1[8], int k2[8]);
+      csw_job job = new();
+      job.mode = 1;
+      job.format = 0;
+      job.width = 64;
+      job.height = 64;
+      job.pairs_m1 = 7;
+      for (int j = 0; j < 8; j++) begin
+        job.k1[j] = k1[j];
+        job.k2[j] = k2[j];
+      end
+      job.stride = 64;
+      place(job, 0);
+      fill_random(job);
+      return job;
+    endfunction
 
     task test_measure();
       real pixel_target = small_build ? 3.8 : 15.5;
@@ -1085,47 +1162,72 @@ package csw_tb_env_pkg;
     endtask
 
     // Kept apart from the throughput figures so that a latency miss of the
-    // full spectral job is reported on its own.
+    // full spectral job is reported on its own. Pairs (0,8) put the four lanes of
+    // a small-build group on distinct bins of one bank for every pair.
     task test_measure_spectral();
       csw_job job;
+      int k1[8];
+      int k2[8];
       axi.set_random(0);
       registers.write_okay(REG_IRQ_ENABLE, 1);
       irq_enable = 1;
 
-      job = new();
-      job.mode = 1;
-      job.format = 0;
-      job.width = 64;
-      job.height = 64;
-      job.pairs_m1 = 7;
       for (int j = 0; j < 8; j++) begin
-        job.k1[j] = j + 1;
-        job.k2[j] = 3 * j;
+        k1[j] = j + 1;
+        k2[j] = 3 * j;
       end
-      job.stride = 64;
-      place(job, 0);
-      fill_random(job);
-      measure_job(job, "spectral-n64-p8", 0.0, 1, 400);
+      job = spectral_n64(k1, k2);
+      measure_job(job, "spectral-n64-p8", 0.0, 1, 400, small_build ? completion_bound(job) : 0);
+
+      for (int j = 0; j < 8; j++) begin
+        k1[j] = 0;
+        k2[j] = 8;
+      end
+      job = spectral_n64(k1, k2);
+      measure_job(job, "spectral-n64-p8-one-bank", 0.0, 1, 400,
+                  small_build ? completion_bound(job) : 0);
       registers.write_okay(REG_IRQ_ENABLE, 0);
       irq_enable = 0;
     endtask
 
-    // A direct job writes every shared bin, so its bound grows with its output beats
     task test_measure_direct();
       csw_job job;
-      int bound;
+      int k1[8];
+      int k2[8];
       axi.set_random(0);
       registers.write_okay(REG_IRQ_ENABLE, 1);
       irq_enable = 1;
 
       job = frame(model.shared_bins, 0);
       fill_random(job);
-      bound = COMPLETION_BASE + model.output_beats(job) + axi.write_latency_max;
-      measure_job(job, "random-shared-bins", 0.0, 1, bound);
+      measure_job(job, "random-shared-bins", 0.0, 1, completion_bound(job));
+
+      // Every group takes LANES admission cycles, so the pipeline is full at the last beat
+      job = histogram(0, 256, 16, 512, 1, 1, 1, 1, 0, 0);
+      job.stride = 256;
+      place(job, 0);
+      fill_one_bank(job);
+      measure_job(job, "one-bank-8bit", 0.0, 1, completion_bound(job));
+
+      if (!small_build) begin
+        job = histogram(3, 256, 16, 512, 2, 1, 65535, 65535, 0, 0);
+        job.stride = 512;
+        place(job, 0);
+        fill_bank_walk(job);
+        measure_job(job, "bank-walk", 0.0, 1, completion_bound(job));
+      end
 
       // Only the small build sends spectral jobs to the shared bins. Rows of 34
-      // 8-bit pixels starting 6 bytes into a beat gave the longest drain we found.
+      // 8-bit pixels starting 6 bytes into a beat gave the longest drain of the
+      // jobs without bank conflicts.
       if (small_build) begin
+        for (int j = 0; j < 8; j++) begin
+          k1[j] = 0;
+          k2[j] = 8;
+        end
+        job = spectral_n64(k1, k2);
+        measure_job(job, "spectral-n64-p8-one-bank", 0.0, 1, completion_bound(job));
+
         job = new();
         job.mode = 1;
         job.format = 0;
@@ -1139,8 +1241,7 @@ package csw_tb_env_pkg;
         job.stride = 256;
         place(job, 6);
         fill_random(job);
-        bound = COMPLETION_BASE + model.output_beats(job) + axi.write_latency_max;
-        measure_job(job, "spectral-n34-p8", 0.0, 1, bound);
+        measure_job(job, "spectral-n34-p8", 0.0, 1, completion_bound(job));
       end
       registers.write_okay(REG_IRQ_ENABLE, 0);
       irq_enable = 0;
