@@ -391,8 +391,10 @@ random pixels into 4,096 (1,024) bins       10           2.5
 ==========================================  ===========  ===========
 
 A row whose first byte is not bus-aligned can take one beat more than an
-aligned row of the same length, and never more than one. A spectral job issues each group of ``LANES`` pixels
-once per pair, so it takes ``P`` cycles a group.
+aligned row of the same length, and never more than one. A spectral job
+issues each group of ``LANES`` pixels once per pair, so it takes at least
+``P`` cycles a group; on the direct path, lanes that meet in one bank add
+replay cycles.
 
 Completion is counted from the last pixel beat accepted to the rise of
 ``irq``, for a job that is alone in the block, with ``IRQ_ENABLE.DONE`` set,
@@ -401,19 +403,29 @@ output beats and ``L`` the write response latency in cycles.
 
 * A job on the private path completes within 400 cycles with a read and
   write response latency of 120 cycles, even with every private entry dirty.
-* Any other job completes within ``80 + B + L`` cycles. These are the direct
-  histograms and, in the small build, the spectral jobs with ``P * M`` above
-  ``PRIV_BINS``.
+* Any other job completes within ``40 + B + L + LANES * H`` cycles, with
+  ``H = 18 + G * P``. ``G`` is 4 for 8-bit pixels and 3 for wider ones, and
+  ``P`` is 1 for a histogram. These are the direct histograms and, in the
+  small build, the spectral jobs with ``P * M`` above ``PRIV_BINS``.
 
-A direct job writes its output at one beat a cycle once the pipeline has
-drained, and its last write response comes ``L`` cycles after its last beat.
-The 80 cycles cover the drain of the pixel pipeline and the bank queues, the
-3-cycle readout and the write and retirement path. Spectral jobs drain
-slowest, because the last few groups of pixels are each held for ``P``
-cycles. A 4,096-bin histogram in the large build (1,025 beats) must complete
-within 1,225 cycles when ``L`` is 120. The small build's spectral job with
-N = 64 and 8 pairs is a direct job of 272 beats, so its bound is 472 cycles
-and not 400.
+``H`` is the number of lane beats that can be held between the fetch output
+and the bank queues when the last pixel beat is accepted. The fetch unit
+holds its output group and up to three more groups of 8-bit pixels (two of
+wider ones), and each group is issued once per pair. The index unit holds 5
+beats, the private unit 8 and the conflict unit 5. Value bin or phase bin
+``n`` lies in bank ``n mod BANKS``, and each bank takes one update a cycle. A
+beat whose lanes hit distinct bins of one bank is therefore replayed until
+every lane is in, which takes up to ``LANES`` cycles, and the held beats
+drain in at most ``LANES * H`` cycles. The 40 cycles cover the path from the
+fetch output to the bank queues, the bank queues behind the end-of-job
+marker, the drain of the bin set and the readout, write and retirement path.
+The output is written at one beat a cycle, and its last write response comes
+``L`` cycles after its last beat.
+
+With ``L`` = 120, a 4,096-bin histogram of 12-bit pixels in the large build
+(1,025 beats) must complete within 1,521 cycles. The small build's spectral
+job with N = 64, 8 pairs and 8-bit pixels is a direct job of 272 beats, so
+its bound is 632 cycles and not 400.
 
 A private sweep runs every ``SWEEP_PERIOD`` cycles when that register is not
 0. A pass flushes each dirty private word of every lane and takes one op

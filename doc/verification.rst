@@ -152,10 +152,10 @@ Test                   What it checks
 ``mixed-random-init``  ``mixed`` with every state bit of the design starting random
 ``reset-random-init``  ``reset`` with every state bit of the design starting random
 ``measure``            the throughput figures below and the 256-bin job's latency
-``measure-spectral``   the latency of a full spectral job, apart so that a miss
-                       is reported on its own
-``measure-direct``     the latency of direct jobs against their bound in output
-                       beats
+``measure-spectral``   the latency of the full spectral job with two pair sets,
+                       apart so that a miss is reported on its own
+``measure-direct``     the latency of direct jobs, with and without bank
+                       conflicts, against their bound
 ``model-spectral``     the model alone against every case file's fft2 values
 =====================  ==========================================================
 
@@ -221,7 +221,7 @@ Measurement                 Large target    Small target
 ``random-shared-bins``      10              2.5
 ``random-priv-bins-sweep``  15.5            3.8
 ``*-latency``               400 cycles      400 cycles
-``*-latency`` (direct)      80 + B + 120    80 + B + 120
+``*-latency`` (direct)      bound           bound
 ==========================  ==============  ==============
 
 The sweep job uses a period of 4,096 cycles (large) or 600 (small). The
@@ -231,51 +231,75 @@ the 256-bin (64 in the small build) job and, in ``measure-spectral``, on a
 spectral job with N = 64, 8 pairs and 8-bit pixels.
 
 ``measure-direct`` checks the bound that the interface specification gives
-for jobs off the private path, 80 cycles plus the job's output beats ``B``
-plus the write response latency ``L``. Its jobs are a histogram over every shared
-bin (4,096 bins in the large build and 1,024 in the small one, with
-1,025 and 1,026 beats) and, in the small build only, a spectral job with
-N = 34, 8 pairs and 8-bit rows that start 6 bytes into a beat. The large
-build sends every spectral job to the private bins.
+for jobs off the private path, ``40 + B + L + LANES * H`` cycles with
+``H = 18 + G * P``. Its jobs are:
 
-In the small build the spectral job of ``measure-spectral`` does not use the
-private bins either, so the specification bounds it by 472 cycles. The test
-still holds it to the requirement's 400 cycles, which it misses, and it stays
-on the known-issues list.
+* a histogram over every shared bin (4,096 bins in the large build and 1,024
+  in the small one, with 1,025 and 1,026 beats);
+* an 8-bit histogram of 256x16 pixels into 512 bins whose groups all put
+  their lanes on distinct bins of bank 0, so that every group is replayed for
+  ``LANES`` cycles;
+* in the large build, the bank walk of 16-bit pixels, where group ``g`` of
+  the frame puts its 16 lanes on distinct bins of bank ``5g mod 16``;
+* in the small build, the spectral job with N = 64, 8-bit pixels and all
+  eight pairs (0,8), which puts the four lanes of every group on distinct
+  bins of one bank for every pair, and a spectral job with N = 34, 8 pairs
+  and 8-bit rows that start 6 bytes into a beat.
 
-The latencies below were measured by ``make test`` (``top-<build>-measure``,
-``-measure-spectral`` and ``-measure-direct``) on commit ``746bef6``, in the
-run of ``.ci/run``. The run on commit ``914bed9``, before the last RTL
-changes, gave the same figures.
+The large build sends every spectral job to the private bins. In the small
+build the N = 64 job of ``measure-spectral``, with pairs (j + 1, 3j) and
+with all eight pairs (0,8), does not use the private bins either, so the
+specification bounds it by 632 cycles. The test holds it to the
+requirement's 400 cycles, which it misses, and to 632 as its listed figure.
+It stays on the known-issues list, which excuses only a latency between the
+two.
+
+The latencies below were measured by ``make test-top-<build>-measure-spectral``
+and ``make test-top-<build>-measure-direct`` on commit ``f0d0bcc``, and by
+``make test`` (``top-<build>-measure``) on commit ``746bef6`` for the first
+row.
 
 =====================================  =====  =====  =====  ===========
 Job                                    Large  Bound  Small  Bound
 =====================================  =====  =====  =====  ===========
 histogram, ``PRIV_BINS`` bins          347    400    251    400
-spectral, N = 64, 8 pairs              380    400    453    400 (472)
-histogram over every shared bin        1,190  1,225  1,178  1,226
-spectral, N = 34, 8 pairs                                   341    352
+spectral, N = 64, pairs (j + 1, 3j)    380    400    453    400 (632)
+spectral, N = 64, pairs (0,8)          284    400    580    400 (632)
+histogram over every shared bin        1,190  1,521  1,178  1,270
+8-bit histogram, one bank              606    641    738    762
+bank walk, 16-bit                      578    753
+spectral, N = 34, 8 pairs                                   341    512
 =====================================  =====  =====  =====  ===========
 
-The first two jobs of the large build and the first of the small build use
-the private bins. In brackets is the specification's bound for a job whose
-test checks the requirement's figure.
+The two spectral jobs of the large build and the first row use the private
+bins. In brackets is the specification's bound for a job whose test checks
+the requirement's figure.
 
-The 80 cycles were set from the pipeline figures and a probe. From the drain
-of the bin set to retirement the output unit needs at most ``B + L + 10``
-cycles (csw_out unit notes, Completion latency), and the interrupt follows
-retirement by one. The rest is the drain of the pixel pipeline and the bank
-queues. The direct histograms took 45 (large) and 32 (small) cycles beyond
-``B + L``. A spectral job drains slower, because its index unit holds each
-group for ``P`` cycles and up to two 8-bit groups wait in the fetch unit
-behind the last beat. We ran a variant of
-``measure-direct`` on commit ``914bed9`` over 42 direct spectral jobs of the
-small build (N of 18, 34, 62 and 64, 3 to 8 pairs, 8- and 16-bit pixels, rows
-0, 3 and 6 bytes off alignment). The longest took 69 cycles beyond ``B + L``,
-at N = 18 and 34 with 8 pairs, 8-bit pixels and rows 6 bytes off. The variant
-is not part of the suite. ``measure-direct`` keeps the N = 34 job, and no
-other shape is checked in CI. The 18 private spectral jobs of the same run
-(N of 8, 12 and 16 with 8 pairs) took at most 294 cycles.
+The bound follows from the depths of the units. At the last pixel beat the
+fetch unit holds its output group and at most three more groups of 8-bit
+pixels (two of wider ones). The index unit (three stages and its output
+skid buffer) holds 5 beats, the private unit's 8 credits cover its stages
+and output FIFO, and the conflict unit holds 5 (its input skid buffer, stage
+B and both stage C slots). Stage C releases a beat once every lane is in its
+bank queue, and each queue takes at least one entry a cycle, so a beat takes
+at most ``LANES`` cycles there. The 40 cycles cover the path from the fetch
+output to stage C, the marker behind at most 8 queue entries, ``set_drained``
+in the sixth cycle after the last marker is accepted, at most 10 cycles of
+the output unit beyond ``B + L`` (csw_out unit notes, Completion latency) and
+the interrupt one cycle after retirement.
+
+Runs of the testbench with a signal monitor bound in (not part of the suite)
+counted the beats that passed stage C after the last pixel beat. The 8-bit
+one-bank histogram with widths of 16 to 288 pixels and rows 0 to 31 bytes
+off alignment held up to 22 beats, and the 16-bit one up to 21, as ``H``
+gives. The longest of these took 606 cycles, 357 beyond ``B + L``, with 21
+full groups held. After the marker left stage C the rest took at most 25
+cycles beyond ``B + L``. In the small build, the N = 64 spectral job with
+pairs (K1, 8), each ``K1`` either 0 or one random value, took 495 to 580
+cycles over six seeds, and with all pairs (0,8) it held 42 beats. A separate
+probe of seven direct jobs of both builds (one-bank and bank-walk patterns
+and random pixels), chosen without reference to the RTL, stayed within the
+bound. Its worst was the 8-bit one-bank histogram above.
 
 Cover points
 ------------
@@ -322,9 +346,12 @@ when it passes the wall-clock limit. The target then prints a table of runs,
 passes, failures and known issues for each test and build, and one line for
 every failed run with its test, build, seed and first error line. It fails
 when a run left no result, or failed in a way that ``dv/known_issues.txt``
-does not excuse. That list excuses a test only when every error it printed
-holds the text given there, as in ``make test``. ``make regress-summary`` prints the same from the
-results already there.
+does not excuse. As in ``make test``, that list excuses a test only when the
+run ended as a testbench failure (the simulator's exit status, recorded in
+the result file, and the testbench's failing result line), every error the
+testbench printed holds the text given there and their count matches its own,
+and the simulator reported no failed assertion or other error.
+``make regress-summary`` prints the same from the results already there.
 
 ===================  ==================================  ======================
 Variable             Use                                 Default

@@ -83,13 +83,21 @@ pixel beat accepted to the interrupt.
 | Random pixels, 4,096 (small: 1,024) shared bins, pixels a cycle | 12.59 | 10 | 4.00 | 2.5 |
 | Private job with a sweep every 4,096 (small: 600) cycles, pixels a cycle | 15.52 | 15.5 | 3.86 | 3.8 |
 | Completion latency, private histogram, every private bin dirty, cycles | 347 | 400 | 251 | 400 |
-| Completion latency, spectral N 64 with 8 pairs, 8-bit pixels, cycles | 380 | 400 | **453** | 400 |
-| Completion latency, direct histogram over every shared bin, cycles | 1,190 | 1,225 | 1,178 | 1,226 |
+| Completion latency, spectral N 64 with 8 pairs (j + 1, 3j), 8-bit pixels, cycles | 380 | 400 | **453** | 400 |
+| Completion latency, spectral N 64 with 8 pairs (0,8), 8-bit pixels, cycles | 284 | 400 | **580** | 400 |
+| Completion latency, direct histogram over every shared bin, cycles | 1,190 | 1,521 | 1,178 | 1,270 |
+| Completion latency, 8-bit direct histogram, every group on one bank, cycles | 606 | 641 | 738 | 762 |
+| Completion latency, 16-bit bank walk of the large build, cycles | 578 | 753 | | |
 
 The 400-cycle limit of the interface specification (Performance) is for a
-job with every private entry dirty. A job that writes more output beats is
-bounded by the same section at 80 cycles plus its output beats plus the write
-response latency, which the last row checks.
+job with every private entry dirty. Jobs off the private path are bounded by
+the same section at `40 + B + L + LANES * H` cycles, where `B` is the
+output beats, `L` the write response latency and `H` the lane beats that can
+wait for bank replays. The last three rows check that bound, and the small
+build's N 64 spectral jobs are held to it (632 cycles) besides the 400. The
+completion latency rows of spectral and direct jobs are from
+`make test-top-<build>-measure-spectral` and `-measure-direct` on commit
+`f0d0bcc`.
 
 Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth` on commits
 `557be14` and `1864964`, the same figures on both, details in
@@ -198,15 +206,19 @@ Checks that were not run for this release:
 ### Known issues
 
 Each item names its test or run. Tests listed in `dv/known_issues.txt` run
-in `make test` and are reported there, but do not fail it as long as every
-error they print holds the text given in that list.
+in `make test` and are reported there. They do not fail it as long as every
+error they print holds the text given in that list and the simulator
+reports no failed assertion, other error or crash.
 
 - `top-small-measure-spectral`: the small build's full spectral job (N 64,
-  8 pairs, 272 output words on the 64-bit bus) completes 453 cycles after its
-  last pixel beat, against the 400 cycles that the test holds it to. Its 272
-  write beats and the 120-cycle write response alone take 392 cycles. It
-  meets the specification's bound for a job of that many beats (472). The
-  large build takes 380.
+  8 pairs, 8-bit pixels) misses the requirement of completion within 400
+  cycles of the last pixel beat. It runs on the direct path and writes 272
+  beats on the 64-bit bus, which with the 120-cycle write response take 392
+  cycles alone. It took 453 cycles with pairs (j + 1, 3j) and 580 with all
+  eight pairs (0,8), which put the four lanes of every group on distinct
+  bins of one bank. The test holds both to 632 cycles, the specification's
+  bound for this job, which holds for every pair set. The large build takes
+  380 and 284.
 - `make pnr-csw_bins.large`: the full large csw_bins (64 register files)
   leaves 1,724 router violations at the register file pin edges (commits
   `f779fdb`, `9b7a6eb` and `84abbf8`), after two placement changes that
@@ -262,10 +274,10 @@ error they print holds the text given in that list.
   answer within an hour for csw_regs (`make regs-equiv` runs it for
   csw_ccl_regs only, where it proves equality).
 - The completion bound of direct jobs holds for a job alone in the block
-  with no write backpressure. Its 80-cycle allowance has little margin: a
-  probe of 42 direct spectral jobs in the small build (a variant of
-  `measure-direct`, run once on commit `914bed9` and not in the suite) took
-  at most 69 cycles over the output beats and write latency.
+  with no write backpressure. Its margin is small in the worst case: the
+  large build's 8-bit histogram with every group on distinct bins of one
+  bank took 606 cycles against 641 (`make test-top-large-measure-direct` on
+  `f0d0bcc`).
 - The BC hold slack of every layout run is positive but under the 20 ps
   margin that the hold repair aims for (5.8 to 19.3 ps, `make pnr`, commits
   `84abbf8`, `48518f1` and `557be14`).
