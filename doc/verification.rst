@@ -236,9 +236,10 @@ for jobs off the private path, ``40 + B + L + LANES * H`` cycles with
 
 * a histogram over every shared bin (4,096 bins in the large build and 1,024
   in the small one, with 1,025 and 1,026 beats);
-* an 8-bit histogram of 256x16 pixels into 512 bins whose groups all put
-  their lanes on distinct bins of bank 0, so that every group is replayed for
-  ``LANES`` cycles;
+* an 8-bit histogram whose groups all put their lanes on distinct bins of
+  bank 0, so that every group is replayed for ``LANES`` cycles (256x16
+  pixels into 257 bins in the large build, and 254x8 pixels into 128 bins on
+  rows 1 byte off alignment in the small one);
 * in the large build, the bank walk of 16-bit pixels, where group ``g`` of
   the frame puts its 16 lanes on distinct bins of bank ``5g mod 16``;
 * in the small build, the spectral job with N = 64, 8-bit pixels and all
@@ -255,7 +256,8 @@ It stays on the known-issues list, which excuses only a latency between the
 two.
 
 The latencies below were measured by ``make test-top-<build>-measure-spectral``
-and ``make test-top-<build>-measure-direct`` on commit ``f0d0bcc``, and by
+and ``make test-top-<build>-measure-direct`` on commit ``f0d0bcc`` (``8c909ca`` for
+the one-bank histogram), and by
 ``make test`` (``top-<build>-measure``) on commit ``746bef6`` for the first
 row.
 
@@ -266,7 +268,7 @@ histogram, ``PRIV_BINS`` bins          347    400    251    400
 spectral, N = 64, pairs (j + 1, 3j)    380    400    453    400 (632)
 spectral, N = 64, pairs (0,8)          284    400    580    400 (632)
 histogram over every shared bin        1,190  1,521  1,178  1,270
-8-bit histogram, one bank              606    641    738    762
+8-bit histogram, one bank              543    577    356    378
 bank walk, 16-bit                      578    753
 spectral, N = 34, 8 pairs                                   341    512
 =====================================  =====  =====  =====  ===========
@@ -289,17 +291,19 @@ the output unit beyond ``B + L`` (csw_out unit notes, Completion latency) and
 the interrupt one cycle after retirement.
 
 Runs of the testbench with a signal monitor bound in (not part of the suite)
-counted the beats that passed stage C after the last pixel beat. The 8-bit
-one-bank histogram with widths of 16 to 288 pixels and rows 0 to 31 bytes
-off alignment held up to 22 beats, and the 16-bit one up to 21, as ``H``
+counted the beats that passed stage C after the last pixel beat. An 8-bit
+one-bank histogram into 512 bins, with widths of 16 to 288 pixels and rows 0
+to 31 bytes off alignment, held up to 22 beats, and the 16-bit one up to 21, as ``H``
 gives. The longest of these took 606 cycles, 357 beyond ``B + L``, with 21
 full groups held. After the marker left stage C the rest took at most 25
 cycles beyond ``B + L``. In the small build, the N = 64 spectral job with
 pairs (K1, 8), each ``K1`` either 0 or one random value, took 495 to 580
 cycles over six seeds, and with all pairs (0,8) it held 42 beats. A separate
-probe of seven direct jobs of both builds (one-bank and bank-walk patterns
-and random pixels), chosen without reference to the RTL, stayed within the
-bound. Its worst was the 8-bit one-bank histogram above.
+probe of 955 direct jobs of both builds (one-bank and bank-walk patterns,
+random pixels, many shapes, offsets, tile grids and pair sets), chosen
+without reference to the RTL, stayed within the bound by at least 34 cycles
+in the large build and 22 in the small one. Its longest drains, 358 and 106
+cycles beyond ``B + L``, are the one-bank histograms of ``measure-direct``.
 
 Cover points
 ------------
