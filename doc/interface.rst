@@ -430,7 +430,7 @@ The output is written at one beat a cycle, and its last write response comes
 With ``L`` = 120, a 4,096-bin histogram of 12-bit pixels in the large build
 (1,025 beats) must complete within 1,521 cycles. The small build's spectral
 job with N = 64, 8 pairs and 8-bit pixels is a direct job of 272 beats, so
-its bound is 632 cycles and not 400.
+its bound is 632 cycles, above the 400 cycles of the private path.
 
 A private sweep runs every ``SWEEP_PERIOD`` cycles when that register is not
 0. A pass flushes each dirty private word of every lane and takes one op

@@ -241,8 +241,8 @@ for up to ``PRIV_BINS / 2`` cycles, so a period ``T`` leaves at least
 ``LANES * (1 - PRIV_BINS / (2T))`` pixels a cycle over whole periods, which
 meets 15.5 from 4,096 and 3.8 from 640 cycles. In the small build the
 256x256 frame spans about 27 periods and can take one pass more than its
-whole periods. A probe run at 640 cycles gave 3.7996, so the specification
-gives 700. The small build also measures the job with a 600-cycle sweep
+whole periods, which leaves it just under 3.8 at 640 cycles, so the
+specification gives 700. The small build also measures the job with a 600-cycle sweep
 (``random-priv-bins-sweep-600``) and holds it to 3.78, the figure of its
 known issue.
 
