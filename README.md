@@ -75,8 +75,8 @@ reset values. The private jobs spread their pixels over every value bin
 0, small build 2). Throughput is pixels over the cycles from the first to
 the last pixel beat accepted. Latency runs from the last pixel beat accepted
 to the interrupt. The first seven rows are from
-`make test-top-large-measure test-top-small-measure` on commit `COMMIT`.
-`make regress REGRESS_TESTS=measure SEEDS=3` on the same commit gave the
+`make test-top-large-measure test-top-small-measure` on commit `bc48dff`.
+`make regress REGRESS_TESTS=measure SEEDS=3` on commit `dc96976` gave the
 same figures on seeds 1 to 3, except the large build's shared job (12.56 to
 12.59, the table gives the lowest).
 
@@ -606,7 +606,7 @@ Figures from `make test` on commit `153eb7b`, with 12-bit pixels on
 1,024 x 256 frames and no write backpressure. Throughput is the frame's
 pixels over the cycles from the first read request to the completion
 record. All 69 HDR unit and top-level tests pass on that commit. The two
-E = 3 rows are from `make test-hdr-measure-e3t` on commit `COMMIT`.
+E = 3 rows are from `make test-hdr-measure-e3t` on commit `bc48dff`.
 
 | Measurement | Measured | Target | Test |
 |---|---|---|---|
