@@ -278,9 +278,8 @@ two.
 
 The latencies below were measured by ``make test-top-<build>-measure-spectral``
 and ``make test-top-<build>-measure-direct`` on commit ``f0d0bcc`` (``8c909ca`` for
-the one-bank histogram), and by
-``make test`` (``top-<build>-measure``) on commit ``746bef6`` for the first
-row.
+the one-bank histogram), and by ``make test-top-<build>-measure`` on commit
+``bc48dff`` for the first row, with the pixels over every value bin.
 
 =====================================  =====  =====  =====  ===========
 Job                                    Large  Bound  Small  Bound
