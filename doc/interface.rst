@@ -398,8 +398,9 @@ random pixels into 4,096 (1,024) bins       10           2.5
 A row whose first byte is not bus-aligned can take one beat more than an
 aligned row of the same length, and never more than one. A spectral job
 issues each group of ``LANES`` pixels once per pair, so it takes at least
-``P`` cycles a group; on the direct path, lanes that meet in one bank add
-replay cycles.
+``P`` cycles a group. On the direct path, lanes that meet in one bank add
+replay cycles, up to ``LANES * P`` cycles a group when every lane of every
+group hits a distinct bin of one bank.
 
 Completion is counted from the last pixel beat accepted to the rise of
 ``irq``, for a job that is alone in the block, with ``IRQ_ENABLE.DONE`` set,
