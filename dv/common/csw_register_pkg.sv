@@ -144,6 +144,58 @@ package csw_register_pkg;
     endtask
   endclass
 
+  // WRITE COUNTS
+  // Handshakes on the write channels, with a copy taken at the edge that
+  // accepts each read. The testbench counts its own performed writes.
+  class csw_write_counts;
+    virtual csw_axil_if vif;
+    int address_count = 0;
+    int data_count = 0;
+    int performed_count = 0;
+    int response_count = 0;
+    int accepted_while_waiting = 0;  // address or data accepted while a response waits
+    int refused_while_waiting = 0;  // cycles with an address or data refused while one waits
+
+    // Counts at the edge that accepted the last read
+    int read_performed_count = 0;
+    int read_response_count = 0;
+    int read_address_count = 0;
+    int read_data_count = 0;
+
+    function new(virtual csw_axil_if vif);
+      this.vif = vif;
+    endfunction
+
+    // Handshakes of the coming edge
+    function void count();
+      bit waiting;
+      waiting = vif.bvalid && !vif.bready;
+      if (vif.awvalid && vif.awready) address_count++;
+      if (vif.wvalid && vif.wready) data_count++;
+      if (waiting && (vif.awvalid && vif.awready || vif.wvalid && vif.wready))
+        accepted_while_waiting++;
+      if (waiting && (vif.awvalid && !vif.awready || vif.wvalid && !vif.wready))
+        refused_while_waiting++;
+      if (vif.bvalid && vif.bready) response_count++;
+      if (vif.arvalid && vif.arready) begin
+        read_performed_count = performed_count;
+        read_response_count = response_count;
+        read_address_count = address_count;
+        read_data_count = data_count;
+      end
+    endfunction
+
+    // Both cases must have come up in the streams
+    function void check_overlap();
+      $display("writes: %0d performed, %0d accepted while a response waited, %0d cycles refused while one waited",
+               performed_count, accepted_while_waiting, refused_while_waiting);
+      if (accepted_while_waiting == 0)
+        csw_log::error("no address or data accepted while a response waited");
+      if (refused_while_waiting == 0)
+        csw_log::error("no third write offered while a write waited behind a response");
+    endfunction
+  endclass
+
   // REGISTER UNIT DRIVER
   // The register unit testbenches drive from the falling edge, with random
   // valid and ready delays and a random order of write address and data, and
@@ -325,7 +377,137 @@ package csw_register_pkg;
       end
       read_expected_valid = 0;
     endtask
+
+    // Random stream phases 0 to 3
+    function void stream_phase(int phase);
+      gap_max = (phase == 0) ? 0 : phase - 1;
+      hold_min = (phase == 3) ? 1 : 0;
+      hold_max = (phase == 0) ? 3 : 8;
+      valid_delay_max = phase % 2;
+      ready_delay_max = phase % 3;
+    endfunction
+
+    task stream_check(input bit [11:0] address[$], input bit [31:0] data[$],
+                      input bit [3:0] strobe[$], output bit [1:0] response[$]);
+      write_stream(address, data, strobe, response);
+      if (response.size() != address.size()) begin
+        csw_log::error($sformatf("%0d responses to a stream of %0d writes", response.size(),
+                                 address.size()));
+      end
+    endtask
+
+    // A stream with checked reads of its own words and of extra_reads beside it
+    task stream_with_reads(input bit [11:0] address[$], input bit [31:0] data[$],
+                           input bit [3:0] strobe[$], input bit [11:0] extra_reads[$],
+                           output bit [1:0] response[$]);
+      bit [11:0] read_words[$];
+      bit done;
+      read_words = {address, extra_reads};
+      done = 0;
+      fork
+        begin
+          stream_check(address, data, strobe, response);
+          done = 1;
+        end
+        while (!done) begin
+          bit [31:0] seen;
+          bit [1:0] read_response;
+          read_expect(read_words[$urandom_range(0, read_words.size() - 1)], seen, read_response);
+        end
+      join
+    endtask
+
+    // HOLD SWEEP
+    // Each word is written twice with the first response held for 4 to 12
+    // cycles. A read accepted in the hold, after the second write's address
+    // and data, must see the first write alone, and a read after the stream
+    // the second. The two values differ within the low bits of mask, in
+    // which every word given must be writable.
+    task hold_sweep(csw_write_counts writes, input bit [11:0] address[$], input bit [31:0] mask);
+      gap_max = 0;
+      valid_delay_max = 0;
+      for (int hold = 4; hold <= 12; hold++) begin
+        foreach (address[i]) begin
+          bit [31:0] first;
+          bit [31:0] second;
+          bit [31:0] seen;
+          bit [1:0] response;
+          bit [1:0] answers[$];
+          int addresses_before;
+          int performed_before;
+          int responses_before;
+          first = $urandom() & mask;
+          second = first ^ 32'($urandom_range(1, mask));
+          addresses_before = writes.address_count;
+          performed_before = writes.performed_count;
+          responses_before = writes.response_count;
+          hold_min = hold;
+          hold_max = hold;
+          fork
+            stream_check('{address[i], address[i]}, '{first, second}, '{4'hF, 4'hF}, answers);
+            begin
+              while (writes.address_count < addresses_before + 2 ||
+                     writes.data_count < addresses_before + 2)
+                @(negedge vif.clk);
+              read_expect(address[i], seen, response);
+            end
+          join
+          foreach (answers[k]) begin
+            if (answers[k] !== RESP_OKAY) begin
+              csw_log::error($sformatf("stream write %0d to 0x%03x answered %0d", k, address[i],
+                                       answers[k]));
+            end
+          end
+          if (writes.read_address_count != addresses_before + 2 ||
+              writes.read_data_count != addresses_before + 2 ||
+              writes.read_response_count != responses_before) begin
+            csw_log::error($sformatf(
+                           "read in a hold of %0d cycles not accepted while both writes waited",
+                           hold));
+          end
+          if (writes.read_performed_count != performed_before + 1) begin
+            csw_log::error($sformatf("%0d writes performed before the read, expected 1",
+                                     writes.read_performed_count - performed_before));
+          end
+          if (seen !== first) begin
+            csw_log::error($sformatf("0x%03x read 0x%08x in the hold, expected the first write 0x%08x",
+                                     address[i], seen, first));
+          end
+          read_expect(address[i], seen, response);
+          if (seen !== second) begin
+            csw_log::error($sformatf("0x%03x read 0x%08x after the stream, expected 0x%08x",
+                                     address[i], seen, second));
+          end
+        end
+      end
+    endtask
   endclass
+
+  // RANDOM STREAMS
+  // Two to five writes to one word, or two to six to any words, a third of
+  // them to the other list
+  function automatic void register_stream(input bit [11:0] rw_regs[$],
+                                          input bit [11:0] other_regs[$],
+                                          inout bit [11:0] address[$], inout bit [31:0] data[$],
+                                          inout bit [3:0] strobe[$]);
+    bit [11:0] word;
+    if ($urandom_range(0, 1) == 0) begin
+      word = rw_regs[$urandom_range(0, rw_regs.size() - 1)];
+      repeat ($urandom_range(2, 5)) begin
+        address.push_back(word);
+        data.push_back($urandom());
+        strobe.push_back(4'($urandom()));
+      end
+    end else begin
+      repeat ($urandom_range(2, 6)) begin
+        if ($urandom_range(0, 2) == 0) word = other_regs[$urandom_range(0, other_regs.size() - 1)];
+        else word = rw_regs[$urandom_range(0, rw_regs.size() - 1)];
+        address.push_back(word);
+        data.push_back($urandom());
+        strobe.push_back(($urandom_range(0, 1) == 0) ? 4'($urandom()) : 4'hF);
+      end
+    end
+  endfunction
 
   // WRITE MONITOR
   // Follows the write channels of the bus, so that a register unit
@@ -335,30 +517,15 @@ package csw_register_pkg;
   // halves accepted at earlier edges and no response waiting, its bvalid
   // must rise at the edge that performs it, and each response must carry
   // the answer that the testbench expected at that edge.
-  class csw_write_monitor;
-    virtual csw_axil_if vif;
+  class csw_write_monitor extends csw_write_counts;
     bit [11:0] addresses[$];
     bit [35:0] words[$];  // strobe and data
     bit [1:0] responses[$];  // expected, oldest first
     bit performed_now = 0;
     bit response_due = 0;
 
-    // Counts since the last clear
-    int address_count = 0;
-    int data_count = 0;
-    int performed_count = 0;
-    int response_count = 0;
-    int accepted_while_waiting = 0;  // address or data accepted while a response waits
-    int refused_while_waiting = 0;  // cycles with an address or data refused while one waits
-
-    // Counts at the edge that accepted the last read
-    int read_performed_count = 0;
-    int read_response_count = 0;
-    int read_address_count = 0;
-    int read_data_count = 0;
-
     function new(virtual csw_axil_if vif);
-      this.vif = vif;
+      super.new(vif);
     endfunction
 
     function void clear();
@@ -401,26 +568,14 @@ package csw_register_pkg;
 
     // Handshakes of the coming edge
     function void sample();
-      bit waiting;
       if (response_due && !vif.bvalid) begin
         csw_log::error($sformatf("no bvalid at %0t after the edge that performed a write", $time));
       end
       response_due = performed_now;
       performed_now = 0;
 
-      waiting = vif.bvalid && !vif.bready;
-      if (vif.awvalid && vif.awready) begin
-        addresses.push_back(vif.awaddr);
-        address_count++;
-      end
-      if (vif.wvalid && vif.wready) begin
-        words.push_back({vif.wstrb, vif.wdata});
-        data_count++;
-      end
-      if (waiting && (vif.awvalid && vif.awready || vif.wvalid && vif.wready))
-        accepted_while_waiting++;
-      if (waiting && (vif.awvalid && !vif.awready || vif.wvalid && !vif.wready))
-        refused_while_waiting++;
+      if (vif.awvalid && vif.awready) addresses.push_back(vif.awaddr);
+      if (vif.wvalid && vif.wready) words.push_back({vif.wstrb, vif.wdata});
 
       if (vif.bvalid && vif.bready) begin
         if (responses.size() == 0) begin
@@ -430,15 +585,9 @@ package csw_register_pkg;
                                    responses[0]));
         end
         if (responses.size() != 0) void'(responses.pop_front());
-        response_count++;
       end
 
-      if (vif.arvalid && vif.arready) begin
-        read_performed_count = performed_count;
-        read_response_count = response_count;
-        read_address_count = address_count;
-        read_data_count = data_count;
-      end
+      count();
     endfunction
   endclass
 

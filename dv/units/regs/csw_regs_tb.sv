@@ -1334,30 +1334,6 @@ module tb #(
     read_all();
   endtask
 
-  // Writes in streams, each offered while the last response may still wait.
-  // The monitor checks each response against the answer of its own edge.
-  task automatic stream_check(input bit [11:0] address[$], input bit [31:0] data[$],
-                              input bit [3:0] strobe[$]);
-    bit [1:0] response[$];
-    driver.write_stream(address, data, strobe, response);
-    if (response.size() != address.size())
-      fail($sformatf("%0d responses to a stream of %0d writes", response.size(), address.size()));
-  endtask
-
-  // A stream with reads of the given words running beside it
-  task automatic stream_with_reads(input bit [11:0] address[$], input bit [31:0] data[$],
-                                   input bit [3:0] strobe[$], input bit [11:0] read_words[$]);
-    bit done;
-    done = 0;
-    fork
-      begin
-        stream_check(address, data, strobe);
-        done = 1;
-      end
-      while (!done) read_check(read_words[$urandom_range(0, read_words.size() - 1)]);
-    join
-  endtask
-
   task automatic desc_stream(input desc_t d, inout bit [11:0] address[$], inout bit [31:0] data[$],
                              inout bit [3:0] strobe[$]);
     bit [31:0] words[$];
@@ -1381,99 +1357,30 @@ module tb #(
   endtask
 
   task automatic scenario_overlap();
-    bit [11:0] rw_regs[] = '{IRQ_ENABLE, SWEEP_PERIOD, DESC_CTRL, DESC_SRC_LO, DESC_SRC_HI,
+    bit [11:0] rw_regs[$] = '{IRQ_ENABLE, SWEEP_PERIOD, DESC_CTRL, DESC_SRC_LO, DESC_SRC_HI,
         DESC_STRIDE, DESC_ROI, DESC_DST_LO, DESC_DST_HI, DESC_BINS, DESC_OFFSET, DESC_TILES,
         DESC_TILE_SIZE, DESC_PAIR0, 12'h144, 12'h15C};
-    bit [11:0] other_regs[] = '{ID, STATUS, ERROR, DESC_PUSH, DONE_HEAD, DONE_POP, 12'h020,
+    bit [11:0] other_regs[$] = '{ID, STATUS, ERROR, DESC_PUSH, DONE_HEAD, DONE_POP, 12'h020,
         12'h12C, 12'h184, 12'hFFC};
     bins_init_done = 1;
     private_init_done = 1;
     disable_liveness = 0;
     flag_percent = 10;
 
-    // IRQ_ENABLE written twice with the first response held back. A read
-    // accepted in the hold, after the second write's address and data, sees
-    // the first write alone, and a read after the stream sees the second.
-    driver.gap_max = 0;
-    driver.valid_delay_max = 0;
-    for (int hold = 4; hold <= 12; hold++) begin
-      bit [31:0] first;
-      bit [31:0] second;
-      bit [31:0] seen;
-      bit [1:0] response;
-      int addresses_before;
-      int performed_before;
-      int responses_before;
-      first = 32'($urandom_range(0, 3));
-      second = first ^ 32'($urandom_range(1, 3));
-      addresses_before = writes.address_count;
-      performed_before = writes.performed_count;
-      responses_before = writes.response_count;
-      driver.hold_min = hold;
-      driver.hold_max = hold;
-      fork
-        stream_check('{IRQ_ENABLE, IRQ_ENABLE}, '{first, second}, '{4'hF, 4'hF});
-        begin
-          while (writes.address_count < addresses_before + 2 ||
-                 writes.data_count < addresses_before + 2)
-            @(negedge clk);
-          driver.read_expect(IRQ_ENABLE, seen, response);
-        end
-      join
-      if (writes.read_address_count != addresses_before + 2 ||
-          writes.read_data_count != addresses_before + 2 ||
-          writes.read_response_count != responses_before)
-        fail($sformatf("read in a hold of %0d cycles not accepted while both writes waited", hold));
-      if (writes.read_performed_count != performed_before + 1)
-        fail($sformatf("%0d writes performed before the read, expected 1",
-                       writes.read_performed_count - performed_before));
-      if (seen !== first)
-        fail($sformatf("IRQ_ENABLE read 0x%08x in the hold, expected the first write 0x%08x", seen,
-                       first));
-      read_value(IRQ_ENABLE, seen);
-      if (seen !== second)
-        fail($sformatf("IRQ_ENABLE read 0x%08x after the stream, expected 0x%08x", seen, second));
-    end
+    driver.hold_sweep(writes, '{IRQ_ENABLE}, 32'h3);
 
     // Random streams: descriptors with their push, one word written over
     // and over, and any mix of words, with reads beside them
     for (int phase = 0; phase < 4; phase++) begin
-      driver.gap_max = (phase == 0) ? 0 : phase - 1;
-      driver.hold_min = (phase == 3) ? 1 : 0;
-      driver.hold_max = (phase == 0) ? 3 : 8;
-      driver.valid_delay_max = phase % 2;
-      driver.ready_delay_max = phase % 3;
+      driver.stream_phase(phase);
       repeat (40) begin
         bit [11:0] address[$];
         bit [31:0] data[$];
         bit [3:0] strobe[$];
-        bit [11:0] read_words[$];
-        bit [11:0] word;
-        case ($urandom_range(0, 2))
-          0: desc_stream(random_desc(8'($urandom)), address, data, strobe);
-          1: begin
-            word = rw_regs[$urandom_range(0, rw_regs.size() - 1)];
-            repeat ($urandom_range(2, 5)) begin
-              address.push_back(word);
-              data.push_back($urandom);
-              strobe.push_back(4'($urandom));
-            end
-          end
-          default: begin
-            repeat ($urandom_range(2, 6)) begin
-              if ($urandom_range(0, 2) == 0)
-                word = other_regs[$urandom_range(0, other_regs.size() - 1)];
-              else word = rw_regs[$urandom_range(0, rw_regs.size() - 1)];
-              address.push_back(word);
-              data.push_back($urandom);
-              strobe.push_back(($urandom_range(0, 1) == 0) ? 4'($urandom) : 4'hF);
-            end
-          end
-        endcase
-        read_words = address;
-        read_words.push_back(STATUS);
-        read_words.push_back(ERROR);
-        stream_with_reads(address, data, strobe, read_words);
+        bit [1:0] response[$];
+        if ($urandom_range(0, 2) == 0) desc_stream(random_desc(8'($urandom)), address, data, strobe);
+        else register_stream(rw_regs, other_regs, address, data, strobe);
+        driver.stream_with_reads(address, data, strobe, '{STATUS, ERROR}, response);
         if (model_done.size() > 8) pop_all();
       end
       drain();
@@ -1481,12 +1388,7 @@ module tb #(
       write_check(ERROR, 32'h1F, 4'h1);
     end
     read_all();
-
-    $display("writes: %0d performed, %0d accepted while a response waited, %0d cycles refused while one waited",
-             writes.performed_count, writes.accepted_while_waiting, writes.refused_while_waiting);
-    if (writes.accepted_while_waiting == 0) fail("no address or data accepted while a response waited");
-    if (writes.refused_while_waiting == 0)
-      fail("no third write offered while a write waited behind a response");
+    writes.check_overlap();
   endtask
 
   // MAIN

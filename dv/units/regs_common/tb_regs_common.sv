@@ -210,20 +210,7 @@ module tb #(
   bit [35:0] taken_word;
   bit read_due = 0;
   bit [11:0] read_taken_address;
-
-  // Counts on the bus
-  int address_count = 0;
-  int data_count = 0;
-  int effect_count = 0;
-  int response_count = 0;
-  int accepted_while_waiting = 0;
-  int refused_while_waiting = 0;
-
-  // Counts at the edge that accepted the last read
-  int read_address_count = 0;
-  int read_data_count = 0;
-  int read_effect_count = 0;
-  int read_response_count = 0;
+  csw_write_counts writes;
 
   always @(negedge clk) begin
     #0.1;
@@ -238,8 +225,6 @@ module tb #(
       data_taken = 0;
       read_due = 0;
     end else if (SCENARIO != SCENARIO_QUEUES) begin
-      bit waiting;
-
       // The write of a response offered at the last edge. A write waits
       // for the last response to be taken, so bvalid is low for a cycle
       // between two responses.
@@ -257,7 +242,7 @@ module tb #(
           mapped = (address[11:2] < REGISTER_WORDS);
           if (mapped) bus_words[address[3:2]] = merge(bus_words[address[3:2]], word[31:0], word[35:32]);
           responses_due.push_back(mapped ? RESP_OKAY : RESP_SLVERR);
-          effect_count++;
+          writes.performed_count++;
         end
       end
 
@@ -282,20 +267,14 @@ module tb #(
       end
 
       // Handshakes of the coming edge
-      waiting = bus.bvalid && !bus.bready;
       if (bus.awvalid && bus.awready) begin
         address_taken = 1;
         taken_address = bus.awaddr;
-        address_count++;
       end
       if (bus.wvalid && bus.wready) begin
         data_taken = 1;
         taken_word = {bus.wstrb, bus.wdata};
-        data_count++;
       end
-      if (waiting && (address_taken || data_taken)) accepted_while_waiting++;
-      if (waiting && (bus.awvalid && !bus.awready || bus.wvalid && !bus.wready))
-        refused_while_waiting++;
       if (bus.bvalid && bus.bready) begin
         if (responses_due.size() == 0) begin
           fail("write response taken with no write in effect");
@@ -305,30 +284,26 @@ module tb #(
           if (bus.bresp !== expected)
             fail($sformatf("write response %0d, expected %0d", bus.bresp, expected));
         end
-        response_count++;
       end
       if (bus.arvalid && bus.arready) begin
         read_due = 1;
         read_taken_address = bus.araddr;
-        read_address_count = address_count;
-        read_data_count = data_count;
-        read_effect_count = effect_count;
-        read_response_count = response_count;
       end
+      writes.count();
 
       bvalid_before = bus.bvalid;
       bready_before = bus.bready;
     end
   end
 
-  // Writes in streams, so the next write is offered while a response waits
+  // Writes in streams, so the next write is offered while a response waits,
+  // with reads of the stream's words and of random words beside them
   task automatic stream_expect(input bit [11:0] address[$], input bit [31:0] data[$],
                                input bit [3:0] strobe[$]);
+    bit [11:0] extra_reads[$];
     bit [1:0] response[$];
-    driver.write_stream(address, data, strobe, response);
-    if (response.size() != address.size()) begin
-      fail($sformatf("%0d responses to a stream of %0d writes", response.size(), address.size()));
-    end
+    foreach (address[k]) extra_reads.push_back(random_address());
+    driver.stream_with_reads(address, data, strobe, extra_reads, response);
     foreach (response[k]) begin
       bit mapped;
       mapped = (address[k][11:2] < REGISTER_WORDS);
@@ -338,88 +313,29 @@ module tb #(
   endtask
 
   task automatic scenario_overlap();
-    // Two writes to one word with the first response held back. A read
-    // accepted in the hold, after the second write's address and data, sees
-    // the first write alone.
-    driver.gap_max = 0;
-    driver.valid_delay_max = 0;
-    for (int hold = 4; hold <= 12; hold++) begin
-      for (int word = 0; word < REGISTER_WORDS; word++) begin
-        bit [31:0] first;
-        bit [31:0] second;
-        bit [31:0] seen;
-        bit [1:0] response;
-        int addresses_before;
-        int effects_before;
-        int responses_before;
-        bit [11:0] address;
-        address = 12'(word * 4);
-        first = $urandom;
-        second = $urandom;
-        addresses_before = address_count;
-        effects_before = effect_count;
-        responses_before = response_count;
-        driver.hold_min = hold;
-        driver.hold_max = hold;
-        fork
-          stream_expect('{address, address}, '{first, second}, '{4'hF, 4'hF});
-          begin
-            while (address_count < addresses_before + 2 || data_count < addresses_before + 2)
-              @(negedge clk);
-            driver.read_expect(address, seen, response);
-          end
-        join
-        if (read_address_count != addresses_before + 2 || read_data_count != addresses_before + 2 ||
-            read_response_count != responses_before)
-          fail($sformatf("read in the hold of %0d cycles not accepted while both writes waited", hold));
-        if (read_effect_count != effects_before + 1)
-          fail($sformatf("%0d writes in effect at the read, expected 1", read_effect_count - effects_before));
-        if (seen !== first)
-          fail($sformatf("word %0d read 0x%08x in the hold, expected the first write 0x%08x", word, seen, first));
-        driver.read_expect(address, seen, response);
-        if (seen !== second)
-          fail($sformatf("word %0d read 0x%08x after the stream, expected 0x%08x", word, seen, second));
-      end
-    end
+    bit [11:0] words[$];
+    for (int word = 0; word < REGISTER_WORDS; word++) words.push_back(12'(word * 4));
+    driver.hold_sweep(writes, words, 32'hFFFF_FFFF);
 
     // Random streams with random holds, with reads running beside them
     for (int phase = 0; phase < 4; phase++) begin
-      driver.gap_max = (phase == 0) ? 0 : phase - 1;
-      driver.hold_min = (phase == 3) ? 1 : 0;
-      driver.hold_max = (phase == 0) ? 3 : 8;
-      driver.valid_delay_max = phase % 2;
-      driver.ready_delay_max = phase % 3;
+      driver.stream_phase(phase);
       repeat (150) begin
         bit [11:0] address[$];
         bit [31:0] data[$];
         bit [3:0] strobe[$];
-        bit done;
         repeat ($urandom_range(2, 6)) begin
           address.push_back(random_address());
           data.push_back($urandom);
           strobe.push_back(($urandom_range(0, 3) == 0) ? 4'($urandom) : 4'hF);
         end
-        done = 0;
-        fork
-          begin
-            stream_expect(address, data, strobe);
-            done = 1;
-          end
-          while (!done) begin
-            bit [31:0] seen;
-            bit [1:0] response;
-            if ($urandom_range(0, 1)) driver.read_expect(address[$urandom_range(0, address.size() - 1)], seen, response);
-            else driver.read_expect(random_address(), seen, response);
-          end
-        join
+        stream_expect(address, data, strobe);
       end
     end
 
-    $display("writes: %0d in effect, %0d accepted while a response waited, %0d cycles refused while one waited",
-             effect_count, accepted_while_waiting, refused_while_waiting);
-    if (accepted_while_waiting == 0) fail("no address or data accepted while a response waited");
-    if (refused_while_waiting == 0) fail("no third write offered while a write waited behind a response");
-    if (effect_count != response_count) fail("writes in effect and responses taken differ");
+    writes.check_overlap();
+    if (writes.performed_count != writes.response_count)
+      fail("writes in effect and responses taken differ");
   endtask
 
   // ---------------------------------------------------------------------
@@ -611,6 +527,7 @@ module tb #(
   // MAIN
   initial begin
     driver = new(bus);
+    writes = new(bus);
     driver.idle();
     repeat (4) @(negedge clk);
     rst_n = 1;
