@@ -1259,13 +1259,13 @@ package csw_tb_env_pkg;
       // Every group takes LANES admission cycles, so the pipeline is full at the last beat.
       // These shapes gave the longest latency beyond B + L of the one-bank jobs we ran.
       if (small_build) begin
-        job = histogram(0, 254, 8, 128, 1, 1, 1, 1, 0, 0);
-        job.stride = 4096;
+        job = histogram(0, 255, 8, 128, 1, 1, 1, 1, 0, 0);
+        job.stride = 1024;
         place(job, 1);
       end else begin
-        job = histogram(0, 256, 16, 257, 1, 1, 1, 1, 0, 0);
+        job = histogram(0, 255, 4, 257, 1, 1, 1, 1, 0, 0);
         job.stride = 1024;
-        place(job, 0);
+        place(job, 1);
       end
       fill_one_bank(job);
       measure_job(job, "one-bank-8bit", 0.0, 1, completion_bound(job));
