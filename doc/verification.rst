@@ -258,9 +258,9 @@ for jobs off the private path, ``40 + B + L + LANES * H`` cycles with
 * a histogram over every shared bin (4,096 bins in the large build and 1,024
   in the small one, with 1,025 and 1,026 beats);
 * an 8-bit histogram whose groups all put their lanes on distinct bins of
-  bank 0, so that every group is replayed for ``LANES`` cycles (256x16
-  pixels into 257 bins in the large build, and 254x8 pixels into 128 bins on
-  rows 1 byte off alignment in the small one);
+  bank 0, so that every group is replayed for ``LANES`` cycles (255x4
+  pixels into 257 bins in the large build and 255x8 pixels into 128 bins in
+  the small one, on rows 1 byte off alignment);
 * in the large build, the bank walk of 16-bit pixels, where group ``g`` of
   the frame puts its 16 lanes on distinct bins of bank ``5g mod 16``;
 * in the small build, the spectral job with N = 64, 8-bit pixels and all
@@ -277,7 +277,7 @@ It stays on the known-issues list, which excuses only a latency between the
 two.
 
 The latencies below were measured by ``make test-top-<build>-measure-spectral``
-and ``make test-top-<build>-measure-direct`` on commit ``f0d0bcc`` (``8c909ca`` for
+and ``make test-top-<build>-measure-direct`` on commit ``f0d0bcc`` (``9369cf0`` for
 the one-bank histogram), and by ``make test-top-<build>-measure`` on commit
 ``bc48dff`` for the first row, with the pixels over every value bin.
 
@@ -288,7 +288,7 @@ histogram, ``PRIV_BINS`` bins          347    400    251    400
 spectral, N = 64, pairs (j + 1, 3j)    380    400    453    400 (632)
 spectral, N = 64, pairs (0,8)          284    400    580    400 (632)
 histogram over every shared bin        1,190  1,521  1,178  1,270
-8-bit histogram, one bank              543    577    356    378
+8-bit histogram, one bank              557    577    357    378
 bank walk, 16-bit                      578    753
 spectral, N = 34, 8 pairs                                   341    512
 =====================================  =====  =====  =====  ===========
@@ -319,10 +319,10 @@ full groups held. After the marker left stage C the rest took at most 25
 cycles beyond ``B + L``. In the small build, the N = 64 spectral job with
 pairs (K1, 8), each ``K1`` either 0 or one random value, took 495 to 580
 cycles over six seeds, and with all pairs (0,8) it held 42 beats. A separate
-probe of 955 direct jobs of both builds (one-bank and bank-walk patterns,
+probe of 2,980 jobs of both builds (one-bank and bank-walk patterns,
 random pixels, many shapes, offsets, tile grids and pair sets), chosen
-without reference to the RTL, stayed within the bound by at least 34 cycles
-in the large build and 22 in the small one. Its longest drains, 358 and 106
+without reference to the RTL, stayed within the bound by at least 20 cycles
+in the large build and 21 in the small one. Its longest drains, 372 and 107
 cycles beyond ``B + L``, are the one-bank histograms of ``measure-direct``.
 
 Cover points

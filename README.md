@@ -92,7 +92,7 @@ same figures on seeds 1 to 3, except the large build's shared job (12.56 to
 | Completion latency, spectral N 64 with 8 pairs (j + 1, 3j), 8-bit pixels, cycles | 380 | 400 | **453** | 400 |
 | Completion latency, spectral N 64 with 8 pairs (0,8), 8-bit pixels, cycles | 284 | 400 | **580** | 400 |
 | Completion latency, direct histogram over every shared bin, cycles | 1,190 | 1,521 | 1,178 | 1,270 |
-| Completion latency, 8-bit direct histogram, every group on one bank, cycles | 543 | 577 | 356 | 378 |
+| Completion latency, 8-bit direct histogram, every group on one bank, cycles | 557 | 577 | 357 | 378 |
 | Completion latency, 16-bit bank walk of the large build, cycles | 578 | 753 | | |
 
 The 400-cycle limit of the interface specification (Performance) is for a
@@ -103,7 +103,7 @@ wait for bank replays. The last three rows check that bound, and the small
 build's N 64 spectral jobs are held to it (632 cycles) besides the 400. The
 completion latency rows of spectral and direct jobs are from
 `make test-top-<build>-measure-spectral` and `-measure-direct` on commit
-`f0d0bcc` (`8c909ca` for the one-bank histogram).
+`f0d0bcc` (`9369cf0` for the one-bank histogram).
 
 Synthesis for ASAP7 at the slow corner, 2,604 ps (`make synth` on commits
 `557be14` and `1864964`, the same figures on both, details in
@@ -281,9 +281,9 @@ reports no failed assertion, other error or crash.
   csw_ccl_regs only, where it proves equality).
 - The completion bound of direct jobs holds for a job alone in the block
   with no write backpressure. Its margin is small in the worst case: the
-  8-bit histogram with every group on distinct bins of one bank took 543
-  cycles against 577 in the large build and 356 against 378 in the small
-  one (`make test-top-<build>-measure-direct` on `8c909ca`).
+  8-bit histogram with every group on distinct bins of one bank took 557
+  cycles against 577 in the large build and 357 against 378 in the small
+  one (`make test-top-<build>-measure-direct` on `9369cf0`).
 - The BC hold slack of every layout run is positive but under the 20 ps
   margin that the hold repair aims for (5.8 to 19.3 ps, `make pnr`, commits
   `84abbf8`, `48518f1` and `557be14`).
