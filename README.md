@@ -721,15 +721,14 @@ The test command is `make ci`, which `.ci/run` calls. It runs:
 | `make formal` | SymbiYosys proofs of units of HIST and CCL at small sizes |
 | `make mutants` | the deliberate test bugs of `mutants/table.tsv`, 30 a block, each in a copy of the repository against its test, four at once |
 
-`.ci/run` on a clean clone with an empty `HOME` passed on commit `33f2658`
-in 29 minutes on this 8-core machine: 337 tests passed and the one HIST
-known issue failed as listed, both HIST and CCL passed their coverage gates,
-all 39 formal tasks passed, and of the 90 mutant rows 78 were killed, six
-were proved equivalent and six are waived (two a block). Later commits
-change only documents. The run on `dc2a13b` before it took 50 minutes, with
-the mutant rows run one at a time and other jobs sharing the machine for
-its first half. The present set has not been timed on two cores. Each
-coverage build keeps only its binary and log.
+`.ci/run` on a clean clone with an empty `HOME` passed on commit `117d4a3`
+in 41 minutes on this 8-core machine: 342 tests passed and the one HIST
+known issue failed as listed, both HIST and CCL passed their coverage gates
+(HIST 98.7% of lines and 99.2% of branches over both builds, CCL 99.7% and
+99.8%), all 39 formal tasks passed, and of the 90 mutant rows 78 were
+killed, six were proved equivalent and six are waived (two a block). Later
+commits change only documents. The present set has not been timed on two
+cores. Each coverage build keeps only its binary and log.
 
 Outside CI:
 
