@@ -155,8 +155,8 @@ Thirteen are proofs for every state by k-induction, eight are bounded at
 depths of 8 to 25 cycles, and four show by cover traces what the bounded
 depths reach.
 
-Coverage (`make coverage` in the run of `.ci/run` on commit `33f2658`,
-described in `doc/coverage.rst`): 98.7% of the lines and 99.2% of the
+Coverage (`make coverage` in the runs of `.ci/run` on commits `33f2658`
+and `117d4a3`, the same figures in both, described in `doc/coverage.rst`): 98.7% of the lines and 99.2% of the
 branches of the HIST RTL over both builds (large 98.7% and 98.9%, small 98.6% and 97.5%), with no
 exclusion. Of the 214 cover points (covergroup bins and cover properties),
 210 were hit over both builds, and the four others are cross bins that
@@ -471,8 +471,8 @@ at each job marker (depth 42), the walk's own ledger (depth 38), and the
 per-row cycle bound with the label unit's row-end time (review case C3,
 depth 40). Three cover tasks show what the harnesses reach.
 
-Coverage (`make coverage` in the run of `.ci/run` on commit `33f2658`,
-described in `doc/coverage.rst`): the CCL tests reached 99.7% of the lines
+Coverage (`make coverage` in the runs of `.ci/run` on commits `33f2658`
+and `117d4a3`, the same figures in both, described in `doc/coverage.rst`): the CCL tests reached 99.7% of the lines
 (1,431 of 1,435) and 99.8% of the branches (592 of 593) of the files of
 `rtl/ccl.f`, shared files included (the output unit's write retirement
 queue now among them), with no exclusion. Of the 253 cover points
