@@ -1032,8 +1032,7 @@ package csw_tb_env_pkg;
       jobs.push_back(job);
       axi.clear_measurement();
       run_jobs(jobs);
-      throughput = real'(longint'(job.width) * job.height) /
-          real'(axi.last_beat_cycle - axi.first_beat_cycle + 1);
+      throughput = pixels_per_cycle(job);
       if (target > 0.0) begin
         $display("CSW_MEASURE %s %.2f target %.1f", name, throughput, target);
         if (throughput < target) begin
@@ -1063,6 +1062,12 @@ package csw_tb_env_pkg;
                                  latency_target));
       end
     endtask
+
+    // Pixels over the cycles from the first to the last pixel beat of the last job run
+    function real pixels_per_cycle(csw_job job);
+      return real'(longint'(job.width) * job.height) /
+          real'(axi.last_beat_cycle - axi.first_beat_cycle + 1);
+    endfunction
 
     // Lane beats that can sit between the fetch output register and the admission stage of the
     // conflict unit when the last pixel beat is accepted. Fetch holds its output group and at
@@ -1178,8 +1183,7 @@ package csw_tb_env_pkg;
       real throughput;
       measure_job(job, name, 0.0, 0, 0);
       name = {small_build ? "small-" : "large-", name};
-      throughput = real'(longint'(job.width) * job.height) /
-          real'(axi.last_beat_cycle - axi.first_beat_cycle + 1);
+      throughput = pixels_per_cycle(job);
       $display("CSW_MEASURE %s %.3f listed %.2f", name, throughput, figure);
       if (throughput < figure) begin
         csw_log::error($sformatf("%s %.3f pixels/cycle below the listed %.2f", name, throughput,
@@ -1258,15 +1262,9 @@ package csw_tb_env_pkg;
 
       // Every group takes LANES admission cycles, so the pipeline is full at the last beat.
       // These shapes gave the longest latency beyond B + L of the one-bank jobs we ran.
-      if (small_build) begin
-        job = histogram(0, 255, 8, 128, 1, 1, 1, 1, 0, 0);
-        job.stride = 1024;
-        place(job, 1);
-      end else begin
-        job = histogram(0, 255, 4, 257, 1, 1, 1, 1, 0, 0);
-        job.stride = 1024;
-        place(job, 1);
-      end
+      job = histogram(0, 255, small_build ? 8 : 4, small_build ? 128 : 257, 1, 1, 1, 1, 0, 0);
+      job.stride = 1024;
+      place(job, 1);
       fill_one_bank(job);
       measure_job(job, "one-bank-8bit", 0.0, 1, completion_bound(job));
 
